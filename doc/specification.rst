@@ -1,0 +1,494 @@
+Bourget-DSP specification
+=========================
+
+Bourget-DSP is the receive and cancellation DSP of one 1000BASE-T port. It
+runs on one clock at 62.5 MHz and handles two symbols per pair in every cycle
+on each of the four pairs. This document defines the arithmetic of every node
+exactly, symbol by symbol, so that a serial reference model can be written from
+it and compared bit for bit with the two-parallel hardware. The ports, the
+registers and their timing are defined in the interface document
+(``doc/interface.rst``).
+
+Conventions
+-----------
+
+Symbol indices
+~~~~~~~~~~~~~~
+
+Every stream is indexed by a symbol index ``i``. The cycles after reset are
+numbered from 0 (see `Reset`_). Symbol ``i`` is carried in cycle ``i div 2``
+on lane ``i mod 2``, so lane 0 holds the earlier (even) symbol and lane 1 the
+later (odd) one.
+
+* ``x_p[i]`` is the ADC sample of pair ``p`` on the ADC port.
+* ``t_p[i]`` is the checked TX code of pair ``p`` (see `TX check and shaper`_).
+  A TX code on the port in the same cycle and lane as ``x_p[i]`` has the same
+  index.
+* ``y_p[m]``, ``a_p[m]`` and ``e_p[m]`` are the soft symbol, the decision and
+  the slicer error of output symbol ``m``.
+
+Every stream is zero at negative indices, because all state is reset to zero
+(the FFE main tap and the gain trim excepted, see `Reset`_).
+
+Operators
+~~~~~~~~~
+
+All arithmetic is on integers of unbounded width unless a width is given.
+
+* ``rshift(v, s)`` is the arithmetic right shift ``floor(v / 2**s)``.
+* ``rnd(v, s) = rshift(v + 2**(s-1), s)`` rounds half up (towards plus
+  infinity on a tie). It is the only rounding used in the block.
+* ``sat(v, w)`` limits ``v`` to ``[-2**(w-1), 2**(w-1) - 1]``. It is used at
+  two nodes only, the FFE output and the canceller sum.
+* ``clamp(v, lo, hi)`` limits a coefficient to its range. It is used only when a
+  coefficient is written.
+
+Number formats
+--------------
+
+A format ``sW.F`` is a signed two's-complement word of ``W`` bits with ``F``
+fraction bits, ``uW.F`` an unsigned one. "Level units" means units of the PAM5
+level spacing, so the five levels are -2, -1, 0, +1 and +2.
+
+.. list-table:: Formats of every node
+   :header-rows: 1
+
+   * - Node
+     - Format
+     - Unit of one LSB
+     - Range or bound
+   * - ADC sample ``x``
+     - s10.0
+     - ADC LSB
+     - -512 to 511
+   * - TX code ``t``, decision ``a``
+     - s3.0
+     - level
+     - -2 to +2
+   * - Shaper taps ``s0``, ``s1``
+     - u7.0, s7.0
+     - DAC LSB
+     - 0 to 127, -64 to 63
+   * - DAC word ``u``
+     - s10.0
+     - DAC LSB
+     - at most 382 in magnitude, never saturates
+   * - FFE coefficient, stored ``C``
+     - s20.18
+     - ``2**-18``
+     - ``|C| <= 2**19 - 33``
+   * - FFE coefficient, used ``c``
+     - s14.12
+     - ``2**-12``
+     - ``|c| <= 8191``
+   * - FFE product ``x * c``
+     - s24.12
+     - ``2**-12`` ADC LSB
+     - ``|x c| <= 2**22``
+   * - FFE accumulator ``s``
+     - s28.12
+     - ``2**-12`` ADC LSB
+     - ``|s| <= 16 * 2**22 = 2**26``
+   * - Gain trim, stored ``G``
+     - u20.16
+     - ``2**-16``
+     - ``0 <= G <= 2**20 - 9``
+   * - Gain trim, used ``g``
+     - u16.12
+     - ``2**-12``
+     - 0 to 65535
+   * - Gain product ``s * g``
+     - s44.24
+     - ``2**-24`` ADC LSB
+     - ``|s g| < 2**42``
+   * - FFE output ``f``
+     - s16.8
+     - level / 256
+     - saturated, counted
+   * - Echo and NEXT coefficient, stored ``W``
+     - s24
+     - see below
+     - ``|W| <= 2**23 - 513``
+   * - Echo and NEXT coefficient, used ``w``
+     - s14
+     - ``2**(S-11)`` level
+     - ``|w| <= 8191``
+   * - Echo sum ``sum_k t w``
+     - s22
+     - ``2**(S-11)`` level
+     - ``<= 128 * 2 * 8191 < 2**21``
+   * - NEXT sum over three filters
+     - s23
+     - ``2**(S-11)`` level
+     - ``<= 144 * 2 * 8191 < 2**22``
+   * - Echo estimate ``E``
+     - s25.11
+     - level / 2048
+     - ``< 2**24``
+   * - NEXT estimate ``N``
+     - s26.11
+     - level / 2048
+     - ``< 2**25``
+   * - DFE coefficient, stored ``D``
+     - s20.17
+     - ``2**-17`` level
+     - ``|D| <= 2**19 - 33``
+   * - DFE coefficient, used ``d``
+     - s14.11
+     - level / 2048
+     - ``|d| <= 8191`` (4 levels)
+   * - Canceller sum before rounding ``v``
+     - s28.11
+     - level / 2048
+     - ``< 2**18 + 2**24 + 2**25 + 12 * 2**14 < 2**26``
+   * - Soft symbol ``y``, residual ``r``
+     - s12.8
+     - level / 256
+     - saturated, counted
+   * - Slicer error ``e``
+     - s13.8
+     - level / 256
+     - ``|e| <= 2560``
+
+The guard bits are the difference between a node's width and its bound. The
+FFE accumulator has one spare bit and the canceller sum two. Every other
+unsaturated node is exactly as wide as its bound needs, so no node can wrap.
+The checkers assert each bound in simulation.
+
+Coefficient words
+~~~~~~~~~~~~~~~~~
+
+Every adaptive coefficient is stored wider than it is used. The used value is
+the stored value rounded once, ``used = rnd(stored, drop)``, with ``drop`` = 10
+for echo and NEXT, 6 for FFE and DFE, and 4 for the gain trim. Every stored
+coefficient has a symmetric range (the gain trim a range from zero) chosen so
+that this rounding can never leave the used width. A coefficient that is written
+(an APB load now, an LMS update later) is first clamped to its range.
+
+.. list-table:: Coefficient ranges
+   :header-rows: 1
+
+   * - Unit
+     - Stored
+     - Range
+     - Drop
+     - Used
+   * - Echo, NEXT
+     - s24
+     - ``-8388095 .. 8388095``
+     - 10
+     - s14
+   * - FFE
+     - s20
+     - ``-524255 .. 524255``
+     - 6
+     - s14
+   * - DFE
+     - s20
+     - ``-524255 .. 524255``
+     - 6
+     - s14
+   * - Gain trim
+     - u20
+     - ``0 .. 1048567``
+     - 4
+     - u16
+
+TX check and shaper
+-------------------
+
+A TX code on the port is a 3-bit two's-complement value. The codes 3, -3 and -4
+are illegal. An illegal code is replaced by 0 and counted (one count per
+symbol) in the pair's illegal-code counter. The checked code ``t_p[i]`` feeds
+the DAC shaper and the TX history of the pair.
+
+The DAC word of symbol ``i`` is::
+
+    u_p[i] = s0 * t_p[i] + s1 * t_p[i-1]
+
+with ``s0`` and ``s1`` the shaper taps of the SHAPER register, common to all
+pairs. Because ``|s0| <= 127`` and ``|s1| <= 64``, ``|u| <= 382`` and the word
+cannot overflow. The TX history holds ``t_p`` for the cancellers of its own pair
+and of the other three pairs.
+
+FFE and gain trim
+-----------------
+
+The FFE cursor position ``P`` is the design parameter ``FFE_CURSOR`` (4). Tap
+``k`` weights the sample ``P - k`` symbols after the cursor, so taps 0 to 3 are
+precursor taps, tap 4 is the main tap and taps 5 to 15 are postcursor taps::
+
+    s_p[m] = sum(k = 0..15) c_p[k] * x_p[m + P - k]          (s28.12)
+    f_p[m] = sat(rnd(s_p[m] * g_p, 24), 16)                   (s16.8)
+
+The FFE output saturation is counted per symbol in the pair's FFE saturation
+counter. With ``c = 1.0`` (4096) and ``g = 1.0`` (4096) one ADC LSB becomes one
+soft LSB, 1/256 of a level. The main tap ``c_p[P]`` is only ever changed by an
+APB load. The gain trim sets the level.
+
+Echo and NEXT cancellers
+------------------------
+
+The cancellers see the echo and NEXT as the FFE output shows them. The window of
+every canceller starts at ``L0 = CANCEL_WINDOW_START = AFE_ECHO_LATENCY - P =
+8 - 4 = 4`` symbols, where ``AFE_ECHO_LATENCY`` is the latency from a TX code
+on the TX port to the first ADC sample that its echo reaches (the interface
+document gives the AFE contract). The FFE spreads the echo over ``P`` symbols
+before that point and 15 - ``P`` after, so the echo response as the cancellers
+see it starts at lag ``L0`` and the 128 taps cover the lags 4 to 131 of
+``t_p`` relative to the output symbol. An echo response of the line (hybrid,
+cable and reflections, with the shaper) is covered in full when it ends within
+113 symbols (904 ns) after its first sample. At 100 m the far-end reflection
+returns after about 1.03 us and falls partly outside the window, in the
+double-precision model as well.
+
+The echo estimate of pair ``p`` uses its own history::
+
+    Ew_p[m] = sum(k = 0..127) t_p[m - L0 - k] * w_p[k]        (s22)
+    E_p[m]  = Ew_p[m] * 2**SE_p                               (s25.11)
+
+``SE_p`` is the pair's echo output shift (0 to 3, register CANCEL_SHIFT). It
+selects the weight of one used-coefficient LSB, ``2**(SE_p - 11)`` level, so
+that the 14 used bits cover the echo level of the installation. The NEXT
+canceller of pair ``p`` has three filters ``j`` = 0, 1, 2 on the histories of
+pairs ``q = (p + 1 + j) mod 4``::
+
+    Nw_p[m] = sum(j = 0..2) sum(k = 0..47) t_q[m - L0 - k] * v_p,j[k]   (s23)
+    N_p[m]  = Nw_p[m] * 2**SN_p                                         (s26.11)
+
+Each product of a code and a coefficient is a symbol select (0, plus or minus
+the coefficient, plus or minus twice the coefficient). No multiplier is used.
+
+DFE, slicer and canceller sum
+-----------------------------
+
+For output symbol ``m`` of pair ``p`` (the pair index is dropped below)::
+
+    B[m]    = f[m] * 2**3 - E[m] - N[m] - sum(k = 2..12) d[k] * a[m-k]    (s28.11)
+    y[m]    = sat(rnd(B[m] - d[1] * a[m-1], 3), 12)                      (s12.8)
+    a[m]    = slice(y[m], mode[m])
+    e[m]    = y[m] - 256 * a[m]                                            (s13.8)
+    r[m]    = sat(rnd(f[m] * 2**3 - E[m] - N[m], 3), 12)                  (s12.8)
+
+``r`` is the residual, the canceller sum before the DFE terms. It feeds the
+echo and NEXT adaptation from the residual error and the timing detector in
+later work and is defined here so that its rounding and saturation are fixed.
+The canceller-sum saturation counter counts the symbols where the saturation of
+``y`` changed the value.
+
+The slicer decides among the five PAM5 levels, or among the three training
+levels -2, 0 and +2 that a 1000BASE-T partner sends in training and idle::
+
+    PAM5:      a = +2 if y >= 384;  +1 if 128 <= y < 384;  0 if -128 <= y < 128;
+               -1 if -384 <= y < -128;  -2 if y < -384
+    Training:  a = +2 if y >= 256;  0 if -256 <= y < 256;  -2 if y < -256
+
+A tie goes to the upper level. ``mode[m]`` is the symbol set in effect in the
+cycle in which symbol ``m`` is sliced (cycle ``m div 2 + 8``, see `Pipeline`_).
+CTRL.SLICER_MODE selects it: BY_PHASE uses the training set in SILENT and
+TRAINING and PAM5 in IDLE and DATA, TRAINING and PAM5 force one set, and the
+reserved value acts as BY_PHASE.
+
+Two-parallel lookahead
+~~~~~~~~~~~~~~~~~~~~~~
+
+The hardware closes the decision loop once per cycle for both symbols of a
+cycle. For the pair of symbols ``2n`` and ``2n+1`` it forms, from registered
+state only, five candidates for each symbol::
+
+    Y0[j] = sat(rnd(B[2n]   - d[1] * j, 3), 12)      j = -2..+2
+    Y1[j] = sat(rnd(B[2n+1] - d[1] * j, 3), 12)
+
+It selects ``y[2n] = Y0[a[2n-1]]`` with the odd decision of the previous cycle,
+held in a register, and then ``y[2n+1] = Y1[a[2n]]`` with the even decision of
+the same cycle. The decisions ``a[2n-2]`` and ``a[2n-1]`` are made in the
+previous loop cycle, so the terms ``d[2] * a[2n-2]`` of ``B[2n]`` and
+``d[2] * a[2n-1]`` and ``d[3] * a[2n-2]`` of ``B[2n+1]`` are added in the loop
+cycle from the decision registers. Every other term of ``B`` is registered one
+cycle ahead.
+In PAM5 mode every candidate index is reachable. In training mode only
+``j`` = -2, 0 and +2 are selected. The result equals the serial definition above
+exactly, because the regrouped sum is exact at the widths given.
+
+Deskew
+~~~~~~
+
+Each pair delays its soft symbols and decisions by its own DESKEW value ``k_p``
+(0 to 8 symbols). Output position ``o`` of pair ``p`` carries symbol
+``o - k_p``. An odd delay moves symbols from one lane to the other. The pipeline
+latency is the same for all pairs, so ``k_p`` is the cable skew alone.
+
+Pipeline
+--------
+
+All latencies below are fixed. For the symbol pair ``2n``, ``2n+1``:
+
+.. list-table:: Timeline of one symbol pair
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``n``
+     - ``x[2n]``, ``x[2n+1]`` and ``t[2n]``, ``t[2n+1]`` on the ports
+   * - ``n + 2``
+     - DAC words ``u[2n]``, ``u[2n+1]`` on the DAC port (DAC latency 2)
+   * - ``n + 2``
+     - ``x[2n+5]``, the newest sample that ``f[2n+1]`` needs, on the ADC port
+   * - ``n + 3`` to ``n + 6``
+     - FFE products, accumulator, gain product, rounding and saturation
+   * - ``n + 7``
+     - ``f``, ``E`` and ``N`` of both symbols in registers
+   * - ``n + 8``
+     - early part of ``B`` in registers, decision loop closes in this cycle
+   * - ``n + 9``
+     - ``y``, ``a``, ``e`` and ``r`` in registers
+   * - ``n + 10``
+     - ``y[2n]``, ``y[2n+1]`` on the RX port with DESKEW 0 (RX latency 10)
+
+With deskew ``k_p``, RX output lane ``l`` of pair ``p`` in cycle ``q`` carries
+symbol ``2(q - 10) + l - k_p``. The ADC-to-soft-symbol latency is 10 cycles, of
+which 2 are the FFE precursor span.
+
+The TX history is a shift register. In cycle ``q`` its entry ``h[j]`` holds
+``t[2q - 1 - j]`` for ``j`` = 0 to ``TX_HIST_DEPTH - 1`` (160). The depth covers
+the canceller window at the canceller pipeline depth and leaves room for the
+delayed regressors of the LMS engines.
+
+Coefficient read cycles
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A coefficient written at the end of a cycle is seen by every computation from
+the next cycle on. For the symbol pair ``2n``, ``2n+1`` each coefficient and
+setting is read in one fixed cycle:
+
+.. list-table:: Cycle in which the symbol pair ``2n``, ``2n+1`` reads each value
+   :header-rows: 1
+
+   * - Value
+     - Cycle
+   * - FFE taps ``c[0..15]``
+     - ``n + 3``
+   * - Gain trim ``g``
+     - ``n + 5``
+   * - Echo taps ``w[k]`` and NEXT taps ``v[j][k]``
+     - ``n + 4``
+   * - Echo and NEXT shifts ``SE``, ``SN``
+     - ``n + 6``
+   * - DFE taps ``d[4..12]``, and ``d[3]`` of the even symbol
+     - ``n + 7``
+   * - DFE taps ``d[1]``, ``d[2]``, ``d[3]`` of the odd symbol, slicer set
+     - ``n + 8``
+   * - Shaper taps for ``u[2n]``, ``u[2n+1]``
+     - ``n + 1``
+   * - Deskew for RX port cycle ``q``
+     - ``q - 1``
+
+Coefficient access
+------------------
+
+Every coefficient of every unit of every pair can be read and loaded through the
+indirect access registers. A load stores ``clamp(data, range)`` of the addressed
+unit. A read returns the stored value, sign-extended to 32 bits (the gain trim
+zero-extended). The exact cycles and the outcome of accesses that meet are given
+in the interface document.
+
+Reset
+-----
+
+The block has one asynchronous active-low reset, ``rst_n``. Its release is
+synchronized to ``clk`` by the reset synchronizer wrapper. Every register of the
+block is reset: the datapath delay lines and pipeline registers to zero, every
+echo, NEXT and DFE coefficient and every FFE tap except the main tap to zero,
+the FFE main tap to 1.0 (stored 262144) and the gain trim to 1.0 (stored
+65536), and the configuration registers to the reset values of the interface
+document. While the block is in reset the APB port answers no transfer (PREADY
+low), the RX valid is low, the soft symbols and decisions are zero and the DAC
+words are zero. The AFE control outputs change only on clock edges, also when
+reset asserts.
+
+Units and their interfaces
+--------------------------
+
+Each unit is a module of its own folder under ``rtl/``. Per-pair units sit in
+the pair wrapper ``bgt_pair``, which is instantiated four times in ``bgt_top``.
+Every module has ``clk`` and the synchronized reset ``rst_n`` (asynchronous
+assertion, synchronous release). Tap counts are parameters with the package
+values as defaults. The cycles below are those of the symbol pair ``2n``,
+``2n+1``, and every unit output is a register.
+
+.. list-table:: Unit boundaries
+   :header-rows: 1
+
+   * - Module
+     - Inputs
+     - Outputs
+   * - ``bgt_tx_history``
+     - raw TX codes of the pair (cycle ``n``), shaper taps
+     - history ``h[0..159]`` (``h[j] = t[2q-1-j]`` in cycle ``q``), DAC words
+       (cycle ``n + 2``), illegal-code flags
+   * - ``bgt_echo_canceller``
+     - own history, echo shift, coefficient request
+     - ``E`` of both lanes (cycle ``n + 7``), coefficient read data
+   * - ``bgt_next_canceller``
+     - the histories of pairs ``p+1``, ``p+2``, ``p+3`` (mod 4), NEXT shift,
+       coefficient request
+     - ``N`` of both lanes (cycle ``n + 7``), coefficient read data
+   * - ``bgt_ffe``
+     - raw ADC samples (cycle ``n``), coefficient request (FFE and gain trim)
+     - ``f`` of both lanes (cycle ``n + 7``), saturation flags, coefficient
+       read data
+   * - ``bgt_dfe_slicer``
+     - ``f``, ``E``, ``N`` (cycle ``n + 7``), training-set select, coefficient
+       request
+     - ``y``, ``a``, ``e``, ``r`` of both lanes (cycle ``n + 9``), saturation
+       flags, coefficient read data
+   * - ``bgt_deskew``
+     - ``y`` and ``a`` (cycle ``n + 9``), deskew value
+     - RX soft symbols and decisions (cycle ``n + 10`` plus the delay)
+   * - ``bgt_phase_input``
+     - ``ctl_dsp_phase``, ``ctl_dsp_role``
+     - held phase, held role, illegal-code event
+   * - ``bgt_apb_regs``
+     - APB4, status, event flags, coefficient read data of every unit
+     - configuration, coefficient request
+   * - ``bgt_reset_sync``
+     - ``rst_n``
+     - synchronized reset
+
+The coefficient request (``coef_req_t``) is a one-cycle pulse in cycle C1. The
+pair wrapper clears its READ and LOAD bits unless the pair and unit match, so a
+unit acts on every request it receives (the FFE receives both the FFE and the
+gain-trim requests and tells them apart by the unit field). A unit registers the
+read value at the end of C1, as 24 bits sign-extended (the gain trim
+zero-extended), and holds it. The register block selects among the sixteen
+read values in cycle C2.
+
+Start-up rules
+--------------
+
+These rules bind the start-up sequencer, the adaptation and timing recovery,
+which are not built yet. The phase input, the role capture and the slicer
+symbol sets are built.
+
+* The phase input is registered. Codes 4 to 7 are illegal: the block keeps the
+  last legal phase and counts each cycle that carries an illegal code. The role
+  is taken in the cycle in which the registered phase leaves IDLE and is held
+  until the next IDLE.
+* A 1000BASE-T partner sends only -2, 0 and +2 in training and idle, so the
+  training symbol set is -2, 0, +2. The test partner sends 0 with probability
+  1/2 and each of -2 and +2 with 1/4, so ``E[a**2]`` is 2 in training as in
+  PAM5 data. The detector scale, the timing target and the signal-presence
+  threshold are registers per symbol set all the same.
+* The follower's Loc_rcvr_status goes NOT_OK when TRAINING is entered and
+  qualifies again only after its echo and NEXT acquisition, so the start-up
+  time is measured at that second OK.
+* The maxwait timer runs whenever Loc_rcvr_status is NOT_OK in SILENT or
+  TRAINING, also after an earlier OK. On expiry in TRAINING the block asks PHY
+  control to return through IDLE and reinitializes every unfrozen coefficient,
+  even with warm restart set.
+* A pair whose ADC overload hold-off has been active for longer than a
+  programmed time, which is longer than a 64-symbol burst, counts as failing,
+  and Loc_rcvr_status drops.
+* While gain trim, FFE and DFE acquire after the far end appears, echo and NEXT
+  keep adapting from the residual error, and the canceller estimates are scaled
+  with the gain trim, so that a trim change leaves the cancellation intact.

@@ -1,0 +1,187 @@
+// Bourget-DSP shared definitions
+
+package bgt_pkg;
+
+  // Port geometry
+  localparam int NUM_PAIRS = 4;
+  localparam int LANES = 2;
+  localparam int PAIR_IDX_W = 2;
+
+  // Port formats
+  localparam int ADC_W = 10;
+  localparam int CODE_W = 3;
+  localparam int DAC_W = 10;
+  localparam int SOFT_W = 12;
+  localparam int SOFT_FRAC = 8;
+  localparam int ERR_W = 13;
+  localparam int AFE_PHASE_W = 7;
+  localparam int AFE_GAIN_W = 6;
+
+  // Filter sizes
+  localparam int EC_TAPS = 128;
+  localparam int NEXT_TAPS = 48;
+  localparam int NEXT_FILTERS = 3;
+  localparam int FFE_TAPS = 16;
+  localparam int FFE_CURSOR = 4;
+  localparam int DFE_TAPS = 12;
+
+  // Window alignment, in symbols
+  localparam int AFE_ECHO_LATENCY = 8;
+  localparam int CANCEL_WINDOW_START = AFE_ECHO_LATENCY - FFE_CURSOR;
+  localparam int TX_HIST_DEPTH = 160;
+
+  // Pipeline latencies, in cycles
+  localparam int DAC_LATENCY = 2;
+  localparam int RX_LATENCY = 10;
+  localparam int DESKEW_MAX = 8;
+  localparam int DESKEW_W = 4;
+
+  // Shaper taps
+  localparam int SHAPER_MAIN_W = 7;
+  localparam int SHAPER_POST_W = 7;
+
+  // Echo and NEXT coefficients
+  localparam int CANCEL_COEF_W = 24;
+  localparam int CANCEL_USED_W = 14;
+  localparam int CANCEL_DROP = CANCEL_COEF_W - CANCEL_USED_W;
+  localparam int CANCEL_SHIFT_W = 2;
+  localparam int EC_SUM_W = 22;
+  localparam int NEXT_SUM_W = 23;
+  localparam int EC_EST_W = EC_SUM_W + 3;
+  localparam int NEXT_EST_W = NEXT_SUM_W + 3;
+
+  // FFE and gain trim
+  localparam int FFE_COEF_W = 20;
+  localparam int FFE_USED_W = 14;
+  localparam int FFE_USED_FRAC = 12;
+  localparam int FFE_DROP = FFE_COEF_W - FFE_USED_W;
+  localparam int FFE_PROD_W = ADC_W + FFE_USED_W;
+  localparam int FFE_ACC_W = 28;
+  localparam int GAIN_COEF_W = 20;
+  localparam int GAIN_USED_W = 16;
+  localparam int GAIN_USED_FRAC = 12;
+  localparam int GAIN_DROP = GAIN_COEF_W - GAIN_USED_W;
+  localparam int GAIN_PROD_W = FFE_ACC_W + GAIN_USED_W;
+  localparam int GAIN_ROUND_SHIFT = FFE_USED_FRAC + GAIN_USED_FRAC;
+  localparam int FFE_OUT_W = 16;
+
+  // DFE coefficients
+  localparam int DFE_COEF_W = 20;
+  localparam int DFE_USED_W = 14;
+  localparam int DFE_DROP = DFE_COEF_W - DFE_USED_W;
+
+  // Canceller sum, 11 fraction bits in level units
+  localparam int SUM_FRAC = 11;
+  localparam int SUM_EXTRA_FRAC = SUM_FRAC - SOFT_FRAC;
+  localparam int SUM_W = 28;
+
+  // Coefficient word and ranges
+  localparam int COEF_DATA_W = 24;
+  localparam int COEF_TAP_W = 7;
+  localparam int COEF_FILTER_W = 2;
+
+  localparam logic signed [CANCEL_COEF_W-1:0] CANCEL_COEF_MAX =
+      CANCEL_COEF_W'((1 << (CANCEL_COEF_W - 1)) - (1 << (CANCEL_DROP - 1)) - 1);
+  localparam logic signed [FFE_COEF_W-1:0] FFE_COEF_MAX =
+      FFE_COEF_W'((1 << (FFE_COEF_W - 1)) - (1 << (FFE_DROP - 1)) - 1);
+  localparam logic signed [DFE_COEF_W-1:0] DFE_COEF_MAX =
+      DFE_COEF_W'((1 << (DFE_COEF_W - 1)) - (1 << (DFE_DROP - 1)) - 1);
+  localparam logic [GAIN_COEF_W-1:0] GAIN_COEF_MAX =
+      GAIN_COEF_W'((1 << GAIN_COEF_W) - (1 << (GAIN_DROP - 1)) - 1);
+
+  // Reset values of the FFE main tap and the gain trim (1.0)
+  localparam logic signed [FFE_COEF_W-1:0] FFE_MAIN_RESET = FFE_COEF_W'(1 << (FFE_USED_FRAC + FFE_DROP));
+  localparam logic [GAIN_COEF_W-1:0] GAIN_RESET = GAIN_COEF_W'(1 << (GAIN_USED_FRAC + GAIN_DROP));
+
+  // Statistics
+  localparam int COUNTER_W = 16;
+
+  // Scalar types
+  typedef logic signed [ADC_W-1:0] adc_sample_t;
+  typedef logic signed [CODE_W-1:0] pam_code_t;
+  typedef logic signed [DAC_W-1:0] dac_word_t;
+  typedef logic signed [SOFT_W-1:0] soft_symbol_t;
+  typedef logic signed [ERR_W-1:0] slicer_error_t;
+  typedef logic signed [FFE_OUT_W-1:0] ffe_out_t;
+  typedef logic signed [EC_EST_W-1:0] ec_estimate_t;
+  typedef logic signed [NEXT_EST_W-1:0] next_estimate_t;
+  typedef logic [AFE_PHASE_W-1:0] afe_phase_t;
+  typedef logic [AFE_GAIN_W-1:0] afe_gain_t;
+  typedef logic [DESKEW_W-1:0] deskew_t;
+  typedef logic [CANCEL_SHIFT_W-1:0] cancel_shift_t;
+  typedef logic [COUNTER_W-1:0] counter_t;
+
+  // Training phase codes from PHY control
+  typedef enum logic [1:0] {
+    PHASE_IDLE     = 2'd0,
+    PHASE_SILENT   = 2'd1,
+    PHASE_TRAINING = 2'd2,
+    PHASE_DATA     = 2'd3
+  } phase_e;
+
+  typedef enum logic {
+    ROLE_FOLLOWER = 1'b0,
+    ROLE_LEADER   = 1'b1
+  } role_e;
+
+  // Slicer symbol set selection
+  typedef enum logic [1:0] {
+    SLICER_BY_PHASE = 2'd0,
+    SLICER_TRAINING = 2'd1,
+    SLICER_PAM5     = 2'd2,
+    SLICER_RESERVED = 2'd3
+  } slicer_mode_e;
+
+  // Coefficient access
+  typedef enum logic [2:0] {
+    COEF_UNIT_ECHO = 3'd0,
+    COEF_UNIT_NEXT = 3'd1,
+    COEF_UNIT_FFE  = 3'd2,
+    COEF_UNIT_DFE  = 3'd3,
+    COEF_UNIT_GAIN = 3'd4
+  } coef_unit_e;
+
+  typedef enum logic [1:0] {
+    COEF_CMD_NONE = 2'd0,
+    COEF_CMD_READ = 2'd1,
+    COEF_CMD_LOAD = 2'd2,
+    COEF_CMD_RSVD = 2'd3
+  } coef_cmd_e;
+
+  typedef struct packed {
+    logic                            read;
+    logic                            load;
+    coef_unit_e                      unit;
+    logic [PAIR_IDX_W-1:0]           pair;
+    logic [COEF_FILTER_W-1:0]        filter;
+    logic [COEF_TAP_W-1:0]           tap;
+    logic signed [COEF_DATA_W-1:0]   data;
+  } coef_req_t;
+
+  // Per-pair datapath configuration
+  typedef struct packed {
+    cancel_shift_t echo_shift;
+    cancel_shift_t next_shift;
+    deskew_t       deskew;
+  } pair_config_t;
+
+  // Port-level configuration
+  typedef struct packed {
+    logic [SHAPER_MAIN_W-1:0]        shaper_main;
+    logic signed [SHAPER_POST_W-1:0] shaper_post;
+    slicer_mode_e                    slicer_mode;
+    afe_phase_t                      afe_phase;
+    afe_gain_t                       afe_gain;
+  } port_config_t;
+
+  // Per-pair event flags, one bit per lane
+  typedef struct packed {
+    logic [LANES-1:0] illegal_tx;
+    logic [LANES-1:0] ffe_sat;
+    logic [LANES-1:0] sum_sat;
+  } pair_events_t;
+
+  // PAM5 level of a code, in soft LSBs
+  localparam int SOFT_LEVEL = 1 << SOFT_FRAC;
+
+endpackage
