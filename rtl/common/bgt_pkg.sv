@@ -13,7 +13,7 @@ package bgt_pkg;
   localparam int DAC_W = 10;
   localparam int SOFT_W = 12;
   localparam int SOFT_FRAC = 8;
-  localparam int ERR_W = 13;
+  localparam int ERR_W = 12;
   localparam int AFE_PHASE_W = 7;
   localparam int AFE_GAIN_W = 6;
 

@@ -1,0 +1,2 @@
+bgt_pkg.sv
+bgt_reset_sync.sv
