@@ -177,7 +177,8 @@ state except the two cases in `Wait states`_.
      - CTRL
      - RW
      - 0x0000_0000
-     - [1:0] SLICER_MODE: 0 BY_PHASE, 1 TRAINING, 2 PAM5, 3 acts as 0
+     - [1:0] SLICER_MODE: 0 BY_PHASE, 1 TRAINING, 2 PAM5, 3 acts as 0 and
+       reads back as 3
    * - 0x008
      - STATUS
      - RO
@@ -214,7 +215,8 @@ state except the two cases in `Wait states`_.
      - COEF_WDATA
      - RW
      - 0x0000_0000
-     - [23:0] value to load
+     - [23:0] value to load, two's complement for every unit (a negative
+       gain-trim value loads as 0)
    * - 0x028
      - COEF_RDATA
      - RO
@@ -293,8 +295,11 @@ Wait states
 ~~~~~~~~~~~
 
 While BUSY is high, a read of COEF_RDATA and a write to COEF_CMD are held with
-``pready`` low until the cycle in which BUSY is low, and then complete. Every
-other transfer, including a read of COEF_CMD, completes without a wait state.
+``pready`` low until the cycle in which BUSY is low, and then complete. The
+wait is decided by address and direction alone, so a COEF_CMD write that will
+fail (a partial strobe, an invalid COEF_ADDR) waits first and then completes
+with PSLVERR. Every other transfer, including a read of COEF_CMD, completes
+without a wait state.
 
 Timing of register changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

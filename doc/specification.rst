@@ -146,9 +146,9 @@ level spacing, so the five levels are -2, -1, 0, +1 and +2.
      - level / 256
      - saturated, counted
    * - Slicer error ``e``
-     - s13.8
+     - s12.8
      - level / 256
-     - ``|e| <= 2560``
+     - ``-1536 <= e <= 1535``, because ``a`` is the level nearest ``y``
 
 The guard bits are the difference between a node's width and its bound. The
 FFE accumulator has one spare bit and the canceller sum two. Every other
@@ -267,7 +267,7 @@ For output symbol ``m`` of pair ``p`` (the pair index is dropped below)::
     B[m]    = f[m] * 2**3 - E[m] - N[m] - sum(k = 2..12) d[k] * a[m-k]    (s28.11)
     y[m]    = sat(rnd(B[m] - d[1] * a[m-1], 3), 12)                      (s12.8)
     a[m]    = slice(y[m], mode[m])
-    e[m]    = y[m] - 256 * a[m]                                            (s13.8)
+    e[m]    = y[m] - 256 * a[m]                                            (s12.8)
     r[m]    = sat(rnd(f[m] * 2**3 - E[m] - N[m], 3), 12)                  (s12.8)
 
 ``r`` is the residual, the canceller sum before the DFE terms. It feeds the
@@ -490,5 +490,6 @@ symbol sets are built.
   programmed time, which is longer than a 64-symbol burst, counts as failing,
   and Loc_rcvr_status drops.
 * While gain trim, FFE and DFE acquire after the far end appears, echo and NEXT
-  keep adapting from the residual error, and the canceller estimates are scaled
-  with the gain trim, so that a trim change leaves the cancellation intact.
+  keep adapting from the residual error, so that they follow the changes of the
+  filters ahead of them. Scaling the estimates with the gain trim as well is
+  left open until the adaptation is designed.
