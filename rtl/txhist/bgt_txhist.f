@@ -1,0 +1,1 @@
+bgt_tx_history.sv

@@ -1,0 +1,1 @@
+bgt_txhist_checker.sv
