@@ -1,0 +1,2 @@
+bgt_ffe_coef_bank.sv
+bgt_ffe.sv

@@ -1,0 +1,199 @@
+// Gain trim and FFE
+
+module bgt_ffe
+  import bgt_pkg::*;
+#(
+    int TAPS   = FFE_TAPS,
+    int CURSOR = FFE_CURSOR
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  adc_sample_t [      LANES-1:0] adc_ffe_sample,
+    input  coef_req_t                     reg_ffe_coef_req,
+    output logic        [COEF_DATA_W-1:0] ffe_reg_coef_rdata,
+    output ffe_out_t    [      LANES-1:0] ffe_dfe_out,
+    output logic        [      LANES-1:0] ffe_reg_sat
+);
+
+  // The taps of pair n are read in cycle n + 3, when the input register holds x[2n+4] and
+  // x[2n+5]. Window entry j then holds x[2n+5-j].
+  localparam int TAP_READ_CYCLE = 3;
+  localparam int WINDOW_NEWEST = LANES * TAP_READ_CYCLE - 1;
+  localparam int WINDOW_OFFSET = WINDOW_NEWEST - CURSOR - (LANES - 1);
+  localparam int WINDOW_DEPTH = WINDOW_OFFSET + (LANES - 1) + TAPS;
+
+  // Rounding and saturation
+  localparam logic [FFE_COEF_W-1:0] TAP_BIAS = FFE_COEF_W'(1 << (FFE_DROP - 1));
+  localparam int ROUND_W = GAIN_PROD_W - GAIN_ROUND_SHIFT;
+  localparam logic signed [ROUND_W-1:0] OUT_MAX = ROUND_W'((1 << (FFE_OUT_W - 1)) - 1);
+  localparam logic signed [ROUND_W-1:0] OUT_MIN = -OUT_MAX - 1;
+  localparam logic signed [GAIN_PROD_W-1:0] ROUND_BIAS = GAIN_PROD_W'(1) << (GAIN_ROUND_SHIFT - 1);
+
+  typedef logic signed [FFE_USED_W-1:0] tap_used_t;
+  typedef logic signed [FFE_PROD_W-1:0] tap_product_t;
+  typedef logic signed [FFE_ACC_W-1:0] tap_sum_t;
+  typedef logic signed [GAIN_PROD_W-1:0] gain_product_t;
+  typedef logic signed [ROUND_W-1:0] round_t;
+
+  adc_sample_t [LANES-1:0] adc_sample_s1;
+  adc_sample_t [WINDOW_DEPTH-1:LANES] sample_history_s1;
+  adc_sample_t [WINDOW_DEPTH-1:0] sample_window_s1;
+  adc_sample_t [LANES-1:0][TAPS-1:0] tap_sample_s1;
+
+  logic [TAPS-1:0][FFE_COEF_W-1:0] bank_ffe_tap_stored;
+  logic [GAIN_USED_W-1:0] bank_ffe_gain_used;
+  tap_used_t [TAPS-1:0] tap_used;
+  logic signed [GAIN_USED_W:0] gain_operand;
+
+  tap_product_t [LANES-1:0][TAPS-1:0] tap_product_s2;
+  tap_sum_t [LANES-1:0] tap_sum_s3;
+  gain_product_t [LANES-1:0] gain_product_s4;
+  round_t [LANES-1:0] gain_round_s4;
+
+  // Balanced adder tree over the taps of one lane
+  function automatic tap_sum_t sum_products(tap_product_t [TAPS-1:0] products);
+    tap_sum_t [TAPS-1:0] partial;
+    for (int k = 0; k < TAPS; k++) begin
+      partial[k] = FFE_ACC_W'(products[k]);
+    end
+    for (int span = 1; span < TAPS; span = 2 * span) begin
+      for (int k = 0; k + span < TAPS; k = k + 2 * span) begin
+        partial[k] = partial[k] + partial[k+span];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  if (WINDOW_OFFSET < 0) begin : g_cursor_check
+    $error("bgt_ffe: CURSOR %0d needs samples not yet registered", CURSOR);
+  end
+
+  // Register the port samples
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_sample_s1 <= '0;
+    end else begin
+      adc_sample_s1 <= adc_ffe_sample;
+    end
+  end
+
+  // Assemble the sample window, newest first
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      sample_window_s1[j] = adc_sample_s1[LANES-1-j];
+    end
+    for (int j = LANES; j < WINDOW_DEPTH; j++) begin
+      sample_window_s1[j] = sample_history_s1[j];
+    end
+  end
+
+  // Shift the window by one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_history_s1 <= '0;
+    end else begin
+      for (int j = LANES; j < WINDOW_DEPTH; j++) begin
+        sample_history_s1[j] <= sample_window_s1[j-LANES];
+      end
+    end
+  end
+
+  // Pick the operand of every tap
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        tap_sample_s1[l][k] = sample_window_s1[WINDOW_OFFSET+(LANES-1-l)+k];
+      end
+    end
+  end
+
+  // Coefficient bank
+  bgt_ffe_coef_bank #(
+      .TAPS  (TAPS),
+      .CURSOR(CURSOR)
+  ) u_coef_bank (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .reg_bank_coef_req   (reg_ffe_coef_req),
+      .lms_bank_tap_update ('0),
+      .lms_bank_tap_value  ('0),
+      .lms_bank_gain_update(1'b0),
+      .lms_bank_gain_value ('0),
+      .bank_ffe_tap_stored (bank_ffe_tap_stored),
+      .bank_ffe_gain_used  (bank_ffe_gain_used),
+      .bank_reg_coef_rdata (ffe_reg_coef_rdata)
+  );
+
+  // Round the stored taps to their used width
+  always_comb begin
+    for (int k = 0; k < TAPS; k++) begin
+      tap_used[k] = FFE_USED_W'((bank_ffe_tap_stored[k] + TAP_BIAS) >> FFE_DROP);
+    end
+  end
+
+  assign gain_operand = $signed({1'b0, bank_ffe_gain_used});
+
+  // Multiply every tap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_product_s2 <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int k = 0; k < TAPS; k++) begin
+          tap_product_s2[l][k] <= tap_sample_s1[l][k] * tap_used[k];
+        end
+      end
+    end
+  end
+
+  // Sum the products
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_sum_s3 <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        tap_sum_s3[l] <= sum_products(tap_product_s2[l]);
+      end
+    end
+  end
+
+  // Apply the gain trim
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_product_s4 <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        gain_product_s4[l] <= tap_sum_s3[l] * gain_operand;
+      end
+    end
+  end
+
+  // Round half up
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      gain_round_s4[l] = ROUND_W'((gain_product_s4[l] + ROUND_BIAS) >>> GAIN_ROUND_SHIFT);
+    end
+  end
+
+  // Saturate to the output width and flag the event
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ffe_dfe_out <= '0;
+      ffe_reg_sat <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (gain_round_s4[l] > OUT_MAX) begin
+          ffe_dfe_out[l] <= FFE_OUT_W'(OUT_MAX);
+          ffe_reg_sat[l] <= 1'b1;
+        end else if (gain_round_s4[l] < OUT_MIN) begin
+          ffe_dfe_out[l] <= FFE_OUT_W'(OUT_MIN);
+          ffe_reg_sat[l] <= 1'b1;
+        end else begin
+          ffe_dfe_out[l] <= FFE_OUT_W'(gain_round_s4[l]);
+          ffe_reg_sat[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+bgt_ffe_checker.sv
