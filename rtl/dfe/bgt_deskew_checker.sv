@@ -1,0 +1,72 @@
+// Deskew checker
+
+module bgt_deskew_checker
+  import bgt_pkg::*;
+#(
+    int MAX_DELAY = DESKEW_MAX
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input soft_symbol_t [LANES-1:0] dfe_dsk_soft,
+    input pam_code_t    [LANES-1:0] dfe_dsk_decision,
+    input deskew_t                  reg_dsk_delay,
+    input soft_symbol_t [LANES-1:0] dsk_pcs_soft,
+    input pam_code_t    [LANES-1:0] dsk_pcs_decision
+);
+
+  localparam int HISTORY = MAX_DELAY / 2 + 2;
+  localparam int COUNT_W = $clog2(HISTORY + 1);
+
+  logic [COUNT_W-1:0] cycles_out_of_reset;
+
+  // Count cycles since reset, up to the deepest history
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_out_of_reset <= '0;
+    end else if (cycles_out_of_reset < COUNT_W'(HISTORY)) begin
+      cycles_out_of_reset <= cycles_out_of_reset + 1'b1;
+    end
+  end
+
+  a_delay_range :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_dsk_delay <= deskew_t'(MAX_DELAY));
+
+  // Output lane l with delay k carries input lane (l + k) mod 2 from DEPTH cycles back
+  for (genvar k = 0; k <= MAX_DELAY; k++) begin : g_delay
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      localparam int SOURCE = (l + k) % 2;
+      localparam int DEPTH = 1 + (k - l + SOURCE) / 2;
+
+      a_symbol :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          reg_dsk_delay
+      ) == deskew_t'(k) && cycles_out_of_reset >= COUNT_W'(DEPTH) |-> dsk_pcs_soft[l] == $past(
+          dfe_dsk_soft[SOURCE], DEPTH
+      ) && dsk_pcs_decision[l] == $past(
+          dfe_dsk_decision[SOURCE], DEPTH
+      ));
+
+      a_symbol_before_reset :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          reg_dsk_delay
+      ) == deskew_t'(k) && cycles_out_of_reset < COUNT_W'(DEPTH) |-> dsk_pcs_soft[l] == '0 &&
+          dsk_pcs_decision[l] == '0);
+    end
+  end
+
+  a_reset_state :
+  assert property (@(posedge clk) !rst_n |=> dsk_pcs_soft == '0 && dsk_pcs_decision == '0);
+
+endmodule
+
+bind bgt_deskew bgt_deskew_checker #(
+    .MAX_DELAY(MAX_DELAY)
+) u_deskew_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .dfe_dsk_soft    (dfe_dsk_soft),
+    .dfe_dsk_decision(dfe_dsk_decision),
+    .reg_dsk_delay   (reg_dsk_delay),
+    .dsk_pcs_soft    (dsk_pcs_soft),
+    .dsk_pcs_decision(dsk_pcs_decision)
+);

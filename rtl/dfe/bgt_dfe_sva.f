@@ -1,0 +1,2 @@
+bgt_dfe_checker.sv
+bgt_deskew_checker.sv
