@@ -1,0 +1,1 @@
+bgt_phase_input.sv

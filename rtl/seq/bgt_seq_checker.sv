@@ -1,0 +1,53 @@
+// Phase input checker
+
+module bgt_seq_checker
+  import bgt_pkg::*;
+#(
+    localparam int PHASE_CODE_W = 3
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic   [PHASE_CODE_W-1:0] ctl_seq_phase,
+    input logic                      ctl_seq_role,
+    input phase_e                    seq_phase,
+    input role_e                     seq_role,
+    input logic                      seq_reg_illegal
+);
+
+  logic   port_illegal;
+  phase_e port_phase;
+
+  assign port_illegal = ctl_seq_phase[PHASE_CODE_W-1];
+  assign port_phase   = phase_e'(ctl_seq_phase[$bits(phase_e)-1:0]);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Illegal codes keep the phase
+  a_illegal_event :
+  assert property (port_illegal |=> seq_reg_illegal && $stable(seq_phase));
+
+  // Legal codes load the phase
+  a_legal_load :
+  assert property (!port_illegal |=> !seq_reg_illegal && (seq_phase == $past(port_phase)));
+
+  // Role follows the port only while idle
+  a_role_held :
+  assert property (seq_phase != PHASE_IDLE |=> $stable(seq_role));
+
+  a_role_follows :
+  assert property (seq_phase == PHASE_IDLE |=> seq_role == $past(ctl_seq_role));
+
+endmodule
+
+bind bgt_phase_input bgt_seq_checker u_seq_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctl_seq_phase  (ctl_seq_phase),
+    .ctl_seq_role   (ctl_seq_role),
+    .seq_phase      (seq_phase),
+    .seq_role       (seq_role),
+    .seq_reg_illegal(seq_reg_illegal)
+);

@@ -1,0 +1,1 @@
+bgt_seq_checker.sv
