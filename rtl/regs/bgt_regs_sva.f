@@ -1,0 +1,2 @@
+bgt_regs_counter_checker.sv
+bgt_regs_checker.sv
