@@ -1,0 +1,10 @@
+-F ../common/bgt_common.f
+-F ../txhist/bgt_txhist.f
+-F ../echo/bgt_echo.f
+-F ../next/bgt_next.f
+-F ../ffe/bgt_ffe.f
+-F ../dfe/bgt_dfe.f
+-F ../seq/bgt_seq.f
+-F ../regs/bgt_regs.f
+bgt_pair.sv
+bgt_top.sv

@@ -1,0 +1,173 @@
+// Bourget-DSP top level
+
+module bgt_top
+  import bgt_pkg::*;
+#(
+    localparam int APB_ADDR_W   = 12,
+    localparam int APB_DATA_W   = 32,
+    localparam int APB_STRB_W   = APB_DATA_W / 8,
+    localparam int APB_PROT_W   = 3,
+    localparam int PHASE_CODE_W = 3
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic [   NUM_PAIRS-1:0][LANES-1:0][ ADC_W-1:0] adc_dsp_sample,
+    input  logic [   NUM_PAIRS-1:0][LANES-1:0][CODE_W-1:0] pcs_dsp_tx_code,
+    output logic [   NUM_PAIRS-1:0][LANES-1:0][ DAC_W-1:0] dsp_dac_word,
+    output logic [   NUM_PAIRS-1:0][LANES-1:0][SOFT_W-1:0] dsp_dec_soft,
+    output logic [   NUM_PAIRS-1:0][LANES-1:0][CODE_W-1:0] dsp_dec_symbol,
+    output logic                                           dsp_dec_valid,
+    output logic [ AFE_PHASE_W-1:0]                        dsp_afe_phase,
+    output logic [  AFE_GAIN_W-1:0]                        dsp_afe_gain,
+    input  logic                                           ctl_dsp_role,
+    input  logic [PHASE_CODE_W-1:0]                        ctl_dsp_phase,
+    output logic                                           dsp_ctl_loc_rcvr_status,
+    input  logic                                           psel,
+    input  logic                                           penable,
+    input  logic                                           pwrite,
+    input  logic [  APB_ADDR_W-1:0]                        paddr,
+    input  logic [  APB_DATA_W-1:0]                        pwdata,
+    input  logic [  APB_STRB_W-1:0]                        pstrb,
+    input  logic [  APB_PROT_W-1:0]                        pprot,
+    output logic [  APB_DATA_W-1:0]                        prdata,
+    output logic                                           pready,
+    output logic                                           pslverr
+);
+
+  localparam int COEF_SLOTS = 4;
+  localparam int VALID_COUNT_W = $clog2(RX_LATENCY);
+
+  logic                                                                   rst_sync_n;
+  phase_e                                                                 seq_phase;
+  role_e                                                                  seq_role;
+  logic                                                                   seq_reg_illegal;
+  logic                                                                   seq_loc_rcvr_status;
+  port_config_t                                                           reg_top_port_config;
+  pair_config_t [    NUM_PAIRS-1:0]                                       reg_pair_config;
+  coef_req_t                                                              reg_pair_coef_req;
+  logic                                                                   reg_pair_training;
+  pair_events_t [    NUM_PAIRS-1:0]                                       pair_reg_events;
+  logic         [    NUM_PAIRS-1:0][   COEF_SLOTS-1:0][  COEF_DATA_W-1:0] pair_reg_coef_rdata;
+  pam_code_t    [    NUM_PAIRS-1:0][TX_HIST_DEPTH-1:0]                    txh_top_hist;
+  pam_code_t    [    NUM_PAIRS-1:0][ NEXT_FILTERS-1:0][TX_HIST_DEPTH-1:0] top_nx_hist;
+  logic         [VALID_COUNT_W-1:0]                                       valid_count;
+
+  // Reset synchronizer
+  bgt_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // Phase and role from PHY control
+  bgt_phase_input u_phase_input (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .ctl_seq_phase  (ctl_dsp_phase),
+      .ctl_seq_role   (ctl_dsp_role),
+      .seq_phase      (seq_phase),
+      .seq_role       (seq_role),
+      .seq_reg_illegal(seq_reg_illegal)
+  );
+
+  // Hold Loc_rcvr_status low until the sequencer drives it
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      seq_loc_rcvr_status <= 1'b0;
+    end else begin
+      seq_loc_rcvr_status <= 1'b0;
+    end
+  end
+
+  assign dsp_ctl_loc_rcvr_status = seq_loc_rcvr_status;
+
+  // Registers
+  bgt_apb_regs u_apb_regs (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .psel                   (psel),
+      .penable                (penable),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
+      .pwdata                 (pwdata),
+      .pstrb                  (pstrb),
+      .pprot                  (pprot),
+      .prdata                 (prdata),
+      .pready                 (pready),
+      .pslverr                (pslverr),
+      .seq_reg_phase          (seq_phase),
+      .seq_reg_role           (seq_role),
+      .seq_reg_loc_rcvr_status(seq_loc_rcvr_status),
+      .seq_reg_illegal        (seq_reg_illegal),
+      .pair_reg_events        (pair_reg_events),
+      .pair_reg_coef_rdata    (pair_reg_coef_rdata),
+      .reg_top_port_config    (reg_top_port_config),
+      .reg_pair_config        (reg_pair_config),
+      .reg_pair_coef_req      (reg_pair_coef_req)
+  );
+
+  // Resolve the slicer symbol set
+  always_comb begin
+    case (reg_top_port_config.slicer_mode)
+      SLICER_TRAINING: reg_pair_training = 1'b1;
+      SLICER_PAM5: reg_pair_training = 1'b0;
+      default: reg_pair_training = (seq_phase == PHASE_SILENT) || (seq_phase == PHASE_TRAINING);
+    endcase
+  end
+
+  // Route the histories in NEXT filter order
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_hist_route
+    for (genvar filter = 0; filter < NEXT_FILTERS; filter++) begin : g_filter
+      assign top_nx_hist[pair][filter] = txh_top_hist[(pair+1+filter)%NUM_PAIRS];
+    end
+  end
+
+  // Receive pairs
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
+    bgt_pair #(
+        .PAIR(pair)
+    ) u_pair (
+        .clk                 (clk),
+        .rst_n               (rst_sync_n),
+        .adc_pair_sample     (adc_dsp_sample[pair]),
+        .pcs_pair_code       (pcs_dsp_tx_code[pair]),
+        .reg_pair_shaper_main(reg_top_port_config.shaper_main),
+        .reg_pair_shaper_post(reg_top_port_config.shaper_post),
+        .reg_pair_config     (reg_pair_config[pair]),
+        .reg_pair_training   (reg_pair_training),
+        .reg_pair_coef_req   (reg_pair_coef_req),
+        .top_nx_hist         (top_nx_hist[pair]),
+        .txh_top_hist        (txh_top_hist[pair]),
+        .txh_top_dac_word    (dsp_dac_word[pair]),
+        .dsk_top_soft        (dsp_dec_soft[pair]),
+        .dsk_top_decision    (dsp_dec_symbol[pair]),
+        .pair_reg_events     (pair_reg_events[pair]),
+        .pair_reg_coef_rdata (pair_reg_coef_rdata[pair])
+    );
+  end
+
+  // Raise the RX valid in cycle 10
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      valid_count <= '0;
+    end else if (!dsp_dec_valid) begin
+      valid_count <= valid_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      dsp_dec_valid <= 1'b0;
+    end else if (valid_count == VALID_COUNT_W'(RX_LATENCY - 1)) begin
+      dsp_dec_valid <= 1'b1;
+    end
+  end
+
+  // AFE commands change only on clock edges, also when reset asserts, so these
+  // flops have no reset and follow the AFE register, which is reset.
+  always_ff @(posedge clk) begin
+    dsp_afe_phase <= reg_top_port_config.afe_phase;
+    dsp_afe_gain  <= reg_top_port_config.afe_gain;
+  end
+
+endmodule
