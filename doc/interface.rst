@@ -260,6 +260,30 @@ both lanes have one) and stops at 65535. A write of any value clears it. When a
 clear and events meet in one cycle, the counter takes the number of events of
 that cycle, so no event is lost.
 
+An event is counted in a fixed cycle, and a read that completes in a later cycle
+includes it.
+
+.. list-table:: Cycle in which an event is counted
+   :header-rows: 1
+
+   * - Counter
+     - Event
+     - Counted at the end of cycle
+   * - CNT_ILLEGAL_TX
+     - illegal code of symbol ``2n`` or ``2n+1`` on the TX port
+     - ``n + 1``
+   * - CNT_FFE_SAT
+     - saturation of ``f[2n]`` or ``f[2n+1]``
+     - ``n + 7``
+   * - CNT_SUM_SAT
+     - saturation of ``y[2n]`` or ``y[2n+1]``
+     - ``n + 9``
+   * - CNT_ILLEGAL_PHASE
+     - illegal code on ``ctl_dsp_phase`` in cycle ``q``
+     - ``q + 1``
+
+A clear written in the same cycle as the count keeps that cycle's events.
+
 Transfer rules
 ~~~~~~~~~~~~~~
 
