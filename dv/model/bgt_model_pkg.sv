@@ -1,0 +1,145 @@
+// Bourget-DSP reference model
+
+// Compile with the 1800-2009 keywords because the fixed sample field soft is a
+// keyword from 1800-2012 on. Code outside the package can use the set_soft and
+// get_soft helpers to stay clear of it.
+`begin_keywords "1800-2009"
+package bgt_model_pkg;
+
+  import bgt_pkg::*;
+
+  // Port values of one clock cycle
+  typedef struct {
+    bit          rst_n;
+    int          adc[4][2];
+    int          tx[4][2];
+    int          dac[4][2];
+    int          soft[4][2];
+    int          dec[4][2];
+    bit          valid;
+    int          afe_phase;
+    int          afe_gain;
+    bit          role;
+    int          phase;
+    bit          loc_rcvr_status;
+    bit          psel;
+    bit          penable;
+    bit          pwrite;
+    int          paddr;
+    int unsigned pwdata;
+    int          pstrb;
+    int unsigned prdata;
+    bit          pready;
+    bit          pslverr;
+  } bgt_port_sample_t;
+
+  // Access to the soft field without the keyword
+  function automatic void set_soft(ref bgt_port_sample_t s, input int values[4][2]);
+    s.soft = values;
+  endfunction
+
+  function automatic int get_soft(bgt_port_sample_t s, int pair, int lane);
+    return s.soft[pair][lane];
+  endfunction
+
+  // Statistics counters of the register map
+  typedef enum int {
+    COUNT_ILLEGAL_PHASE,
+    COUNT_ILLEGAL_TX,
+    COUNT_FFE_SAT,
+    COUNT_SUM_SAT
+  } bgt_count_kind_e;
+
+  // Arithmetic operators
+  function automatic longint rshift(longint value, int shift);
+    return value >>> shift;
+  endfunction
+
+  function automatic longint rnd(longint value, int shift);
+    return rshift(value + (longint'(1) << (shift - 1)), shift);
+  endfunction
+
+  function automatic longint sat(longint value, int width);
+    longint high = (longint'(1) << (width - 1)) - 1;
+    longint low = -(longint'(1) << (width - 1));
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  // Coefficient ranges and rounding
+  function automatic void coef_range(coef_unit_e unit, output longint low, output longint high);
+    case (unit)
+      COEF_UNIT_ECHO, COEF_UNIT_NEXT: begin
+        high = longint'(CANCEL_COEF_MAX);
+        low = -high;
+      end
+      COEF_UNIT_FFE: begin
+        high = longint'(FFE_COEF_MAX);
+        low = -high;
+      end
+      COEF_UNIT_DFE: begin
+        high = longint'(DFE_COEF_MAX);
+        low = -high;
+      end
+      default: begin
+        high = longint'(GAIN_COEF_MAX);
+        low = 0;
+      end
+    endcase
+  endfunction
+
+  function automatic int coef_clamp(coef_unit_e unit, longint data);
+    longint low;
+    longint high;
+    coef_range(unit, low, high);
+    return int'(clamp(data, low, high));
+  endfunction
+
+  // Sign-extend the 24-bit load word
+  function automatic longint coef_word(int unsigned data);
+    return longint'(signed'(data[COEF_DATA_W-1:0]));
+  endfunction
+
+  function automatic bit coef_address_valid(int unit, int filter, int tap);
+    case (unit)
+      int'(COEF_UNIT_ECHO): return filter == 0 && tap < EC_TAPS;
+      int'(COEF_UNIT_NEXT): return filter < NEXT_FILTERS && tap < NEXT_TAPS;
+      int'(COEF_UNIT_FFE):  return filter == 0 && tap < FFE_TAPS;
+      int'(COEF_UNIT_DFE):  return filter == 0 && tap < DFE_TAPS;
+      int'(COEF_UNIT_GAIN): return filter == 0 && tap == 0;
+      default:              return 0;
+    endcase
+  endfunction
+
+  // Slicer of both symbol sets
+  function automatic int slice(longint value, bit training);
+    if (training) begin
+      if (value >= 256) return 2;
+      if (value >= -256) return 0;
+      return -2;
+    end
+    if (value >= 384) return 2;
+    if (value >= 128) return 1;
+    if (value >= -128) return 0;
+    if (value >= -384) return -1;
+    return -2;
+  endfunction
+
+  function automatic bit code_illegal(int code);
+    return code > 2 || code < -2;
+  endfunction
+
+  `include "bgt_event_counter.svh"
+  `include "bgt_dfe_ref.svh"
+  `include "bgt_ref_model.svh"
+  `include "bgt_scoreboard.svh"
+
+endpackage
+`end_keywords

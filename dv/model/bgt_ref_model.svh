@@ -1,0 +1,466 @@
+// Transaction-level reference model of bgt_top
+
+typedef enum int {
+  CHANGE_COEF,
+  CHANGE_SHAPER,
+  CHANGE_CANCEL_SHIFT,
+  CHANGE_DESKEW,
+  CHANGE_SLICER_MODE
+} bgt_change_kind_e;
+
+typedef struct {
+  int               cycle;
+  bgt_change_kind_e kind;
+  coef_unit_e       unit;
+  int               pair;
+  int               filter;
+  int               tap;
+  int               value;
+  int               second_value;
+} bgt_change_t;
+
+class bgt_ref_model;
+
+  localparam int RING = 256;
+
+  // Configuration and coefficients held in the current cycle
+  int cycle;
+  int shaper_main;
+  int shaper_post;
+  int slicer_mode;
+  int echo_shift[NUM_PAIRS];
+  int next_shift[NUM_PAIRS];
+  int deskew[NUM_PAIRS];
+  int phase_held;
+  int role_held;
+  int echo_coef[NUM_PAIRS][EC_TAPS];
+  int next_coef[NUM_PAIRS][NEXT_FILTERS][NEXT_TAPS];
+  int ffe_coef[NUM_PAIRS][FFE_TAPS];
+  int gain_coef[NUM_PAIRS];
+  int dfe_coef[NUM_PAIRS][DFE_TAPS];
+
+  bgt_change_t changes[$];
+
+  // Symbol streams, indexed by symbol mod RING
+  int     adc[NUM_PAIRS][RING];
+  int     code[NUM_PAIRS][RING];
+  int     dac[NUM_PAIRS][RING];
+  longint ffe_sum[NUM_PAIRS][RING];
+  int     ffe_out[NUM_PAIRS][RING];
+  longint echo_sum[NUM_PAIRS][RING];
+  longint next_sum[NUM_PAIRS][RING];
+  longint echo_est[NUM_PAIRS][RING];
+  longint next_est[NUM_PAIRS][RING];
+  bgt_dfe_ref dfe[NUM_PAIRS];
+
+  // Port values of the next cycle
+  int dac_port[NUM_PAIRS][LANES];
+  int soft_port[NUM_PAIRS][LANES];
+  int dec_port[NUM_PAIRS][LANES];
+  int symbol_port[NUM_PAIRS][LANES];
+  bit valid_port;
+
+  // Statistics
+  bgt_event_counter illegal_phase_count;
+  bgt_event_counter illegal_tx_count[NUM_PAIRS];
+  bgt_event_counter ffe_sat_count[NUM_PAIRS];
+  bgt_event_counter sum_sat_count[NUM_PAIRS];
+
+  function new();
+    illegal_phase_count = new();
+    foreach (dfe[pair]) begin
+      dfe[pair] = new();
+      illegal_tx_count[pair] = new();
+      ffe_sat_count[pair] = new();
+      sum_sat_count[pair] = new();
+    end
+    reset();
+  endfunction
+
+  // Return every register to its reset value, cycle 0 comes next
+  function void reset();
+    cycle = 0;
+    shaper_main = 'h60;
+    shaper_post = 'h20;
+    slicer_mode = int'(SLICER_BY_PHASE);
+    phase_held = int'(PHASE_IDLE);
+    role_held = int'(ROLE_FOLLOWER);
+    changes.delete();
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      echo_shift[pair] = 0;
+      next_shift[pair] = 0;
+      deskew[pair] = 0;
+      gain_coef[pair] = int'(GAIN_RESET);
+      for (int tap = 0; tap < EC_TAPS; tap++) echo_coef[pair][tap] = 0;
+      for (int filter = 0; filter < NEXT_FILTERS; filter++) begin
+        for (int tap = 0; tap < NEXT_TAPS; tap++) next_coef[pair][filter][tap] = 0;
+      end
+      for (int tap = 0; tap < FFE_TAPS; tap++) ffe_coef[pair][tap] = 0;
+      ffe_coef[pair][FFE_CURSOR] = int'(FFE_MAIN_RESET);
+      for (int tap = 0; tap < DFE_TAPS; tap++) dfe_coef[pair][tap] = 0;
+      for (int index = 0; index < RING; index++) begin
+        adc[pair][index] = 0;
+        code[pair][index] = 0;
+        dac[pair][index] = 0;
+        ffe_sum[pair][index] = 0;
+        ffe_out[pair][index] = 0;
+        echo_sum[pair][index] = 0;
+        next_sum[pair][index] = 0;
+        echo_est[pair][index] = 0;
+        next_est[pair][index] = 0;
+      end
+      dfe[pair].reset();
+      for (int lane = 0; lane < LANES; lane++) begin
+        dac_port[pair][lane] = 0;
+        soft_port[pair][lane] = 0;
+        dec_port[pair][lane] = 0;
+        symbol_port[pair][lane] = 2 * (1 - RX_LATENCY) + lane;
+      end
+      illegal_tx_count[pair].reset();
+      ffe_sat_count[pair].reset();
+      sum_sat_count[pair].reset();
+    end
+    valid_port = 0;
+    illegal_phase_count.reset();
+  endfunction
+
+  // Scheduled changes, seen from effective_cycle on
+  function void load_coef(int effective_cycle, coef_unit_e unit, int pair, int filter, int tap,
+                          longint data);
+    bgt_change_t change;
+    change.cycle = effective_cycle;
+    change.kind = CHANGE_COEF;
+    change.unit = unit;
+    change.pair = pair;
+    change.filter = filter;
+    change.tap = tap;
+    change.value = coef_clamp(unit, data);
+    change.second_value = 0;
+    changes.push_back(change);
+  endfunction
+
+  function void set_shaper(int effective_cycle, int main_tap, int post_tap);
+    bgt_change_t change;
+    change.cycle = effective_cycle;
+    change.kind = CHANGE_SHAPER;
+    change.unit = COEF_UNIT_ECHO;
+    change.pair = 0;
+    change.filter = 0;
+    change.tap = 0;
+    change.value = main_tap;
+    change.second_value = post_tap;
+    changes.push_back(change);
+  endfunction
+
+  function void set_cancel_shift(int effective_cycle, int pair, int echo, int next);
+    bgt_change_t change;
+    change.cycle = effective_cycle;
+    change.kind = CHANGE_CANCEL_SHIFT;
+    change.unit = COEF_UNIT_ECHO;
+    change.pair = pair;
+    change.filter = 0;
+    change.tap = 0;
+    change.value = echo;
+    change.second_value = next;
+    changes.push_back(change);
+  endfunction
+
+  function void set_deskew(int effective_cycle, int pair, int delay);
+    bgt_change_t change;
+    change.cycle = effective_cycle;
+    change.kind = CHANGE_DESKEW;
+    change.unit = COEF_UNIT_ECHO;
+    change.pair = pair;
+    change.filter = 0;
+    change.tap = 0;
+    change.value = delay > DESKEW_MAX ? DESKEW_MAX : delay;
+    change.second_value = 0;
+    changes.push_back(change);
+  endfunction
+
+  function void set_slicer_mode(int effective_cycle, int mode);
+    bgt_change_t change;
+    change.cycle = effective_cycle;
+    change.kind = CHANGE_SLICER_MODE;
+    change.unit = COEF_UNIT_ECHO;
+    change.pair = 0;
+    change.filter = 0;
+    change.tap = 0;
+    change.value = mode;
+    change.second_value = 0;
+    changes.push_back(change);
+  endfunction
+
+  // Stored coefficient as held in the current cycle
+  function int coef_value(coef_unit_e unit, int pair, int filter, int tap);
+    case (unit)
+      COEF_UNIT_ECHO: return echo_coef[pair][tap];
+      COEF_UNIT_NEXT: return next_coef[pair][filter][tap];
+      COEF_UNIT_FFE:  return ffe_coef[pair][tap];
+      COEF_UNIT_DFE:  return dfe_coef[pair][tap];
+      default:        return gain_coef[pair];
+    endcase
+  endfunction
+
+  // Results of recent symbols
+  function int slot(int symbol);
+    return ((symbol % RING) + RING) % RING;
+  endfunction
+
+  function int tx_code(int pair, int symbol);
+    return symbol < 0 ? 0 : code[pair][slot(symbol)];
+  endfunction
+
+  function int adc_sample(int pair, int symbol);
+    return symbol < 0 ? 0 : adc[pair][slot(symbol)];
+  endfunction
+
+  function int dac_word(int pair, int symbol);
+    return symbol < 0 ? 0 : dac[pair][slot(symbol)];
+  endfunction
+
+  function int ffe_output(int pair, int symbol);
+    return symbol < 0 ? 0 : ffe_out[pair][slot(symbol)];
+  endfunction
+
+  function longint echo_estimate(int pair, int symbol);
+    return symbol < 0 ? 0 : echo_est[pair][slot(symbol)];
+  endfunction
+
+  function longint next_estimate(int pair, int symbol);
+    return symbol < 0 ? 0 : next_est[pair][slot(symbol)];
+  endfunction
+
+  function int soft_symbol(int pair, int symbol);
+    return dfe[pair].soft_at(symbol);
+  endfunction
+
+  function int decision(int pair, int symbol);
+    return dfe[pair].decision_at(symbol);
+  endfunction
+
+  function int slicer_error(int pair, int symbol);
+    return dfe[pair].error_at(symbol);
+  endfunction
+
+  function int residual(int pair, int symbol);
+    return dfe[pair].residual_at(symbol);
+  endfunction
+
+  function bgt_event_counter counter(bgt_count_kind_e kind, int pair);
+    case (kind)
+      COUNT_ILLEGAL_PHASE: return illegal_phase_count;
+      COUNT_ILLEGAL_TX:    return illegal_tx_count[pair];
+      COUNT_FFE_SAT:       return ffe_sat_count[pair];
+      default:             return sum_sat_count[pair];
+    endcase
+  endfunction
+
+  // Range a counter read in read_cycle may return
+  function void counter_bounds(bgt_count_kind_e kind, int pair, int read_cycle,
+                               output int unsigned low, output int unsigned high);
+    counter(kind, pair).bounds(read_cycle, low, high);
+  endfunction
+
+  // Events since reset, clears ignored
+  function int unsigned event_total(bgt_count_kind_e kind, int pair);
+    return counter(kind, pair).total;
+  endfunction
+
+  function void clear_counter(bgt_count_kind_e kind, int pair, int clear_cycle);
+    counter(kind, pair).clear(clear_cycle);
+  endfunction
+
+  // Apply the changes due by this cycle, in the order they were scheduled
+  function void apply_changes();
+    bgt_change_t kept[$];
+    foreach (changes[index]) begin
+      bgt_change_t change = changes[index];
+      if (change.cycle > cycle) begin
+        kept.push_back(change);
+        continue;
+      end
+      case (change.kind)
+        CHANGE_COEF: begin
+          case (change.unit)
+            COEF_UNIT_ECHO: echo_coef[change.pair][change.tap] = change.value;
+            COEF_UNIT_NEXT: next_coef[change.pair][change.filter][change.tap] = change.value;
+            COEF_UNIT_FFE:  ffe_coef[change.pair][change.tap] = change.value;
+            COEF_UNIT_DFE:  dfe_coef[change.pair][change.tap] = change.value;
+            default:        gain_coef[change.pair] = change.value;
+          endcase
+        end
+        CHANGE_SHAPER: begin
+          shaper_main = change.value;
+          shaper_post = change.second_value;
+        end
+        CHANGE_CANCEL_SHIFT: begin
+          echo_shift[change.pair] = change.value;
+          next_shift[change.pair] = change.second_value;
+        end
+        CHANGE_DESKEW: deskew[change.pair] = change.value;
+        default: slicer_mode = change.value;
+      endcase
+    end
+    changes = kept;
+  endfunction
+
+  function bit training_set();
+    case (slicer_mode)
+      int'(SLICER_TRAINING): return 1;
+      int'(SLICER_PAM5):     return 0;
+      default: return phase_held == int'(PHASE_SILENT) || phase_held == int'(PHASE_TRAINING);
+    endcase
+  endfunction
+
+  function void dfe_taps(int pair, output int taps[DFE_TAPS+1]);
+    taps[0] = 0;
+    for (int k = 1; k <= DFE_TAPS; k++) taps[k] = int'(rnd(longint'(dfe_coef[pair][k-1]), DFE_DROP));
+  endfunction
+
+  // Cycle n+1: shaper
+  function void shape(int pair, int n);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int symbol = 2 * n + lane;
+      dac[pair][slot(symbol)] = shaper_main * tx_code(pair, symbol)
+                              + shaper_post * tx_code(pair, symbol - 1);
+    end
+  endfunction
+
+  // Cycle n+3: FFE taps
+  function void ffe_filter(int pair, int n);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int     symbol = 2 * n + lane;
+      longint sum = 0;
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        sum += rnd(longint'(ffe_coef[pair][k]), FFE_DROP) * adc_sample(pair, symbol + FFE_CURSOR - k);
+      end
+      ffe_sum[pair][slot(symbol)] = sum;
+    end
+  endfunction
+
+  // Cycle n+5: gain trim, rounding and saturation
+  function void ffe_gain(int pair, int n);
+    longint gain = rnd(longint'(gain_coef[pair]), GAIN_DROP);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int     symbol = 2 * n + lane;
+      longint unbounded = rnd(ffe_sum[pair][slot(symbol)] * gain, GAIN_ROUND_SHIFT);
+      longint value = sat(unbounded, FFE_OUT_W);
+      ffe_out[pair][slot(symbol)] = int'(value);
+      if (value != unbounded) ffe_sat_count[pair].add(n + 7);
+    end
+  endfunction
+
+  // Cycle n+4: echo and NEXT taps
+  function void cancel_filter(int pair, int n);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int     symbol = 2 * n + lane;
+      int     newest = symbol - CANCEL_WINDOW_START;
+      longint echo = 0;
+      longint next = 0;
+      for (int k = 0; k < EC_TAPS; k++) begin
+        echo += rnd(longint'(echo_coef[pair][k]), CANCEL_DROP) * tx_code(pair, newest - k);
+      end
+      for (int filter = 0; filter < NEXT_FILTERS; filter++) begin
+        int source = (pair + 1 + filter) % NUM_PAIRS;
+        for (int k = 0; k < NEXT_TAPS; k++) begin
+          next += rnd(longint'(next_coef[pair][filter][k]), CANCEL_DROP) * tx_code(source, newest - k);
+        end
+      end
+      echo_sum[pair][slot(symbol)] = echo;
+      next_sum[pair][slot(symbol)] = next;
+    end
+  endfunction
+
+  // Cycle n+6: canceller output shifts
+  function void cancel_scale(int pair, int n);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int symbol = 2 * n + lane;
+      echo_est[pair][slot(symbol)] = echo_sum[pair][slot(symbol)] * (1 << echo_shift[pair]);
+      next_est[pair][slot(symbol)] = next_sum[pair][slot(symbol)] * (1 << next_shift[pair]);
+    end
+  endfunction
+
+  // Cycle n+7: DFE taps read early
+  function void dfe_early(int pair, int n);
+    int     taps[DFE_TAPS+1];
+    longint ffe[2];
+    longint echo[2];
+    longint next[2];
+    dfe_taps(pair, taps);
+    for (int lane = 0; lane < LANES; lane++) begin
+      ffe[lane] = longint'(ffe_output(pair, 2 * n + lane));
+      echo[lane] = echo_estimate(pair, 2 * n + lane);
+      next[lane] = next_estimate(pair, 2 * n + lane);
+    end
+    dfe[pair].early(n, ffe, echo, next, taps);
+  endfunction
+
+  // Cycle n+8: decision loop
+  function void dfe_close(int pair, int n, bit training);
+    int taps[DFE_TAPS+1];
+    dfe_taps(pair, taps);
+    dfe[pair].close(n, taps, training);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (dfe[pair].saturated_at(2 * n + lane)) sum_sat_count[pair].add(n + 9);
+    end
+  endfunction
+
+  // Advance one clock cycle with the port inputs of that cycle
+  function void step(int adc_in[4][2], int tx_in[4][2], int phase_code, bit role);
+    bit training;
+    apply_changes();
+    training = training_set();
+
+    // Capture port inputs
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int symbol = 2 * cycle + lane;
+        adc[pair][slot(symbol)] = adc_in[pair][lane];
+        if (code_illegal(tx_in[pair][lane])) begin
+          code[pair][slot(symbol)] = 0;
+          illegal_tx_count[pair].add(cycle);
+        end else begin
+          code[pair][slot(symbol)] = tx_in[pair][lane];
+        end
+      end
+    end
+
+    // Run each stage on the symbol pair that reads its values now
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (cycle >= 1) shape(pair, cycle - 1);
+      if (cycle >= 3) ffe_filter(pair, cycle - 3);
+      if (cycle >= 4) cancel_filter(pair, cycle - 4);
+      if (cycle >= 5) ffe_gain(pair, cycle - 5);
+      if (cycle >= 6) cancel_scale(pair, cycle - 6);
+      if (cycle >= 7) dfe_early(pair, cycle - 7);
+      if (cycle >= 8) dfe_close(pair, cycle - 8, training);
+    end
+
+    // Register the port outputs of the next cycle
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int symbol = 2 * (cycle + 1 - RX_LATENCY) + lane - deskew[pair];
+        dac_port[pair][lane] = dac_word(pair, 2 * (cycle - 1) + lane);
+        symbol_port[pair][lane] = symbol;
+        soft_port[pair][lane] = soft_symbol(pair, symbol);
+        dec_port[pair][lane] = decision(pair, symbol);
+      end
+    end
+    valid_port = cycle + 1 >= RX_LATENCY;
+
+    // Hold the phase and role
+    if (phase_code > int'(PHASE_DATA)) illegal_phase_count.add(cycle);
+    if (phase_held == int'(PHASE_IDLE)) role_held = int'(role);
+    if (phase_code <= int'(PHASE_DATA)) phase_held = phase_code;
+
+    illegal_phase_count.settle(cycle);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      illegal_tx_count[pair].settle(cycle);
+      ffe_sat_count[pair].settle(cycle);
+      sum_sat_count[pair].settle(cycle);
+    end
+    cycle++;
+  endfunction
+
+endclass

@@ -1,0 +1,419 @@
+// Port-level scoreboard of bgt_top
+
+class bgt_scoreboard;
+
+  localparam int PRINT_LIMIT = 20;
+  localparam int RELEASE_EDGES = 2;
+
+  // Register map
+  localparam int ADDR_ID = 'h000;
+  localparam int ADDR_CTRL = 'h004;
+  localparam int ADDR_STATUS = 'h008;
+  localparam int ADDR_AFE = 'h00C;
+  localparam int ADDR_SHAPER = 'h010;
+  localparam int ADDR_DESKEW = 'h014;
+  localparam int ADDR_CANCEL_SHIFT = 'h018;
+  localparam int ADDR_COEF_ADDR = 'h020;
+  localparam int ADDR_COEF_WDATA = 'h024;
+  localparam int ADDR_COEF_RDATA = 'h028;
+  localparam int ADDR_COEF_CMD = 'h02C;
+  localparam int ADDR_CNT_ILLEGAL_PHASE = 'h030;
+  localparam int ADDR_CNT_ILLEGAL_TX = 'h040;
+  localparam int ADDR_CNT_FFE_SAT = 'h050;
+  localparam int ADDR_CNT_SUM_SAT = 'h060;
+
+  localparam int unsigned ID_VALUE = 'h4247_5401;
+  localparam int unsigned AFE_RESET = 'h0000_2000;
+  localparam int unsigned SHAPER_RESET = 'h0000_2060;
+  localparam int unsigned AFE_MASK = 'h0000_3F7F;
+  localparam int unsigned SHAPER_MASK = 'h0000_7F7F;
+  localparam int unsigned COEF_ADDR_MASK = 'h0007_337F;
+  localparam int unsigned COEF_WDATA_MASK = 'h00FF_FFFF;
+
+  string        instance_name;
+  bgt_ref_model reference;
+  int           verbose;
+  int unsigned  errors;
+  int unsigned  checks;
+
+  // Reset tracking
+  bit           reset_seen;
+  bit           in_reset;
+  int           release_count;
+  int           cycle;
+  longint       sample_index;
+
+  // AFE flops load the register on every edge
+  bit           afe_known;
+  int unsigned  afe_previous;
+
+  // Registers
+  int unsigned  ctrl_reg;
+  int unsigned  afe_reg;
+  int unsigned  shaper_reg;
+  int unsigned  deskew_reg;
+  int unsigned  cancel_shift_reg;
+  int unsigned  coef_addr_reg;
+  int unsigned  coef_wdata_reg;
+  int unsigned  coef_rdata_reg;
+
+  // Coefficient command in flight
+  bit           command_active;
+  int           command_cycle;
+  bit           command_read;
+  coef_unit_e   command_unit;
+  int           command_pair;
+  int           command_filter;
+  int           command_tap;
+  bit           rdata_pending;
+  int           rdata_cycle;
+  int unsigned  rdata_value;
+
+  function new(string name = "scoreboard");
+    instance_name = name;
+    reference = new();
+    verbose = 0;
+    errors = 0;
+    checks = 0;
+    reset_seen = 0;
+    in_reset = 0;
+    release_count = 0;
+    cycle = 0;
+    sample_index = -1;
+    afe_known = 0;
+    afe_previous = AFE_RESET;
+    reset_registers();
+  endfunction
+
+  function int unsigned error_count();
+    return errors;
+  endfunction
+
+  function int unsigned check_count();
+    return checks;
+  endfunction
+
+  function void set_verbose(int level);
+    verbose = level;
+  endfunction
+
+  function bgt_ref_model model();
+    return reference;
+  endfunction
+
+  function void report();
+    $display("%s: %0d checks, %0d errors", instance_name, checks, errors);
+  endfunction
+
+  function void reset_registers();
+    ctrl_reg = 0;
+    afe_reg = AFE_RESET;
+    shaper_reg = SHAPER_RESET;
+    deskew_reg = 0;
+    cancel_shift_reg = 0;
+    coef_addr_reg = 0;
+    coef_wdata_reg = 0;
+    coef_rdata_reg = 0;
+    command_active = 0;
+    command_cycle = 0;
+    command_read = 0;
+    command_unit = COEF_UNIT_ECHO;
+    command_pair = 0;
+    command_filter = 0;
+    command_tap = 0;
+    rdata_pending = 0;
+    rdata_cycle = 0;
+    rdata_value = 0;
+  endfunction
+
+  // Reporting
+  function string when();
+    if (in_reset) return $sformatf("sample %0d (in reset)", sample_index);
+    return $sformatf("cycle %0d", cycle);
+  endfunction
+
+  function void note(int level, string text);
+    if (verbose >= level) $display("%s: %s: %s", instance_name, when(), text);
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (errors <= PRINT_LIMIT) $display("%s: ERROR %s: %s", instance_name, when(), text);
+    if (errors == PRINT_LIMIT) $display("%s: error limit reached, further errors are only counted", instance_name);
+  endfunction
+
+  function void check_bit(string what, bit expected, bit seen);
+    checks++;
+    if (verbose >= 3) note(3, $sformatf("%s %0d", what, seen));
+    if (seen != expected) fail($sformatf("%s expected %0d, seen %0d", what, expected, seen));
+  endfunction
+
+  function void check_int(string what, int expected, int seen);
+    checks++;
+    if (verbose >= 3) note(3, $sformatf("%s %0d", what, seen));
+    if (seen != expected) fail($sformatf("%s expected %0d, seen %0d", what, expected, seen));
+  endfunction
+
+  function void check_hex(string what, int unsigned expected, int unsigned seen);
+    checks++;
+    if (verbose >= 3) note(3, $sformatf("%s 0x%08h", what, seen));
+    if (seen != expected) fail($sformatf("%s expected 0x%08h, seen 0x%08h", what, expected, seen));
+  endfunction
+
+  function void check_symbol(string what, int pair, int lane, int symbol, int expected, int seen);
+    check_int($sformatf("pair %0d lane %0d symbol %0d: %s", pair, lane, symbol, what), expected,
+              seen);
+  endfunction
+
+  // One clock cycle of port values
+  function void sample(bgt_port_sample_t s);
+    sample_index++;
+
+    // Follow the reset and its two-edge release
+    if (!s.rst_n) begin
+      bit entering = !in_reset || !reset_seen;
+      reset_seen = 1;
+      in_reset = 1;
+      release_count = 0;
+      if (entering) enter_reset();
+    end else if (in_reset) begin
+      release_count++;
+      if (release_count > RELEASE_EDGES) begin
+        in_reset = 0;
+        cycle = 0;
+        note(1, "reset released");
+      end
+    end
+
+    // Nothing is known before the first reset
+    if (!reset_seen) return;
+
+    check_afe(s);
+    afe_previous = afe_reg;
+    afe_known = 1;
+
+    if (in_reset) begin
+      check_reset_outputs(s);
+      return;
+    end
+
+    // Complete a coefficient read
+    if (rdata_pending && cycle >= rdata_cycle) begin
+      coef_rdata_reg = rdata_value;
+      rdata_pending = 0;
+    end
+
+    check_outputs(s);
+    check_apb(s);
+    reference.step(s.adc, s.tx, s.phase, s.role);
+
+    // Capture the read value as held in C1
+    if (command_active && command_read && cycle == command_cycle + 1) begin
+      rdata_value = unsigned'(reference.coef_value(command_unit, command_pair, command_filter,
+                                                   command_tap));
+      rdata_pending = 1;
+      rdata_cycle = command_cycle + 3;
+    end
+    if (command_active && cycle >= command_cycle + 2) command_active = 0;
+    cycle++;
+  endfunction
+
+  function void enter_reset();
+    note(1, "reset asserted");
+    reference.reset();
+    reset_registers();
+  endfunction
+
+  function void check_afe(bgt_port_sample_t s);
+    if (!afe_known) return;
+    check_int("dsp_afe_phase", int'(afe_previous & 'h7F), s.afe_phase);
+    check_int("dsp_afe_gain", int'((afe_previous >> 8) & 'h3F), s.afe_gain);
+  endfunction
+
+  function void check_reset_outputs(bgt_port_sample_t s);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        check_int($sformatf("pair %0d lane %0d: dsp_dac_word", pair, lane), 0, s.dac[pair][lane]);
+        check_int($sformatf("pair %0d lane %0d: dsp_dec_soft", pair, lane), 0, s.soft[pair][lane]);
+        check_int($sformatf("pair %0d lane %0d: dsp_dec_symbol", pair, lane), 0, s.dec[pair][lane]);
+      end
+    end
+    check_bit("dsp_dec_valid", 0, s.valid);
+    check_bit("dsp_ctl_loc_rcvr_status", 0, s.loc_rcvr_status);
+    check_bit("pready", 0, s.pready);
+  endfunction
+
+  function void check_outputs(bgt_port_sample_t s);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int symbol = reference.symbol_port[pair][lane];
+        check_symbol("dsp_dac_word", pair, lane, 2 * (cycle - DAC_LATENCY) + lane,
+                     reference.dac_port[pair][lane], s.dac[pair][lane]);
+        check_symbol("dsp_dec_soft", pair, lane, symbol, reference.soft_port[pair][lane],
+                     s.soft[pair][lane]);
+        check_symbol("dsp_dec_symbol", pair, lane, symbol, reference.dec_port[pair][lane],
+                     s.dec[pair][lane]);
+      end
+    end
+    check_bit("dsp_dec_valid", reference.valid_port, s.valid);
+    check_bit("dsp_ctl_loc_rcvr_status", 0, s.loc_rcvr_status);
+  endfunction
+
+  // APB access phase
+  function bit busy();
+    return command_active && (cycle == command_cycle + 1 || cycle == command_cycle + 2);
+  endfunction
+
+  function void check_apb(bgt_port_sample_t s);
+    int offset = s.paddr & 'hFFC;
+    bit held;
+    if (!(s.psel && s.penable)) return;
+    held = busy() && ((offset == ADDR_COEF_RDATA && !s.pwrite) ||
+                      (offset == ADDR_COEF_CMD && s.pwrite));
+    check_bit($sformatf("pready, %s of 0x%03h", s.pwrite ? "write" : "read", offset), !held,
+              s.pready);
+    if (!s.pready) return;
+    if (s.pwrite) write_transfer(s, offset);
+    else read_transfer(s, offset);
+  endfunction
+
+  function bit in_map(int offset);
+    return offset <= ADDR_CANCEL_SHIFT ||
+           (offset >= ADDR_COEF_ADDR && offset <= ADDR_CNT_ILLEGAL_PHASE) ||
+           (offset >= ADDR_CNT_ILLEGAL_TX && offset <= ADDR_CNT_SUM_SAT + 4 * (NUM_PAIRS - 1));
+  endfunction
+
+  function bit counter_at(int offset, output bgt_count_kind_e kind, output int pair);
+    pair = (offset >> 2) & 3;
+    kind = COUNT_ILLEGAL_PHASE;
+    if (offset == ADDR_CNT_ILLEGAL_PHASE) begin
+      pair = 0;
+      return 1;
+    end
+    if (offset < ADDR_CNT_ILLEGAL_TX || offset > ADDR_CNT_SUM_SAT + 4 * (NUM_PAIRS - 1)) return 0;
+    case (offset & 'hFF0)
+      ADDR_CNT_ILLEGAL_TX: kind = COUNT_ILLEGAL_TX;
+      ADDR_CNT_FFE_SAT:    kind = COUNT_FFE_SAT;
+      default:             kind = COUNT_SUM_SAT;
+    endcase
+    return 1;
+  endfunction
+
+  function int unsigned register_value(int offset);
+    case (offset)
+      ADDR_ID:           return ID_VALUE;
+      ADDR_CTRL:         return ctrl_reg;
+      ADDR_STATUS:       return unsigned'((reference.role_held << 2) | reference.phase_held);
+      ADDR_AFE:          return afe_reg;
+      ADDR_SHAPER:       return shaper_reg;
+      ADDR_DESKEW:       return deskew_reg;
+      ADDR_CANCEL_SHIFT: return cancel_shift_reg;
+      ADDR_COEF_ADDR:    return coef_addr_reg;
+      ADDR_COEF_WDATA:   return coef_wdata_reg;
+      ADDR_COEF_RDATA:   return coef_rdata_reg;
+      ADDR_COEF_CMD:     return {31'b0, busy()};
+      default:           return 0;
+    endcase
+  endfunction
+
+  function void read_transfer(bgt_port_sample_t s, int offset);
+    bgt_count_kind_e kind;
+    int              pair;
+    string           what = $sformatf("read 0x%03h", offset);
+    if (!in_map(offset)) begin
+      note(2, $sformatf("%s outside the map", what));
+      check_bit({what, " pslverr"}, 1, s.pslverr);
+      check_hex({what, " prdata"}, 0, s.prdata);
+      return;
+    end
+    check_bit({what, " pslverr"}, 0, s.pslverr);
+    if (counter_at(offset, kind, pair)) begin
+      int unsigned low;
+      int unsigned high;
+      reference.counter_bounds(kind, pair, cycle, low, high);
+      note(2, $sformatf("%s counter %0d, expected %0d to %0d", what, s.prdata, low, high));
+      checks++;
+      if (s.prdata < low || s.prdata > high) begin
+        fail($sformatf("%s counter expected %0d to %0d, seen %0d", what, low, high, s.prdata));
+      end
+      return;
+    end
+    note(2, $sformatf("%s data 0x%08h", what, s.prdata));
+    check_hex({what, " prdata"}, register_value(offset), s.prdata);
+  endfunction
+
+  function void write_transfer(bgt_port_sample_t s, int offset);
+    int unsigned data = s.pwdata;
+    string       what = $sformatf("write 0x%03h", offset);
+    bit          command = offset == ADDR_COEF_CMD &&
+                           (data[1:0] == COEF_CMD_READ || data[1:0] == COEF_CMD_LOAD);
+    bit          refused = !in_map(offset) || offset == ADDR_ID || offset == ADDR_STATUS ||
+                           offset == ADDR_COEF_RDATA || (s.pstrb & 'hF) != 'hF ||
+                           (command && !coef_address_valid((coef_addr_reg >> 16) & 7,
+                                                           (coef_addr_reg >> 8) & 3,
+                                                           coef_addr_reg & 'h7F));
+    bgt_count_kind_e kind;
+    int              pair;
+    note(2, $sformatf("%s data 0x%08h strobes 0x%0h%s", what, data, s.pstrb,
+                      refused ? " refused" : ""));
+    check_bit({what, " pslverr"}, refused, s.pslverr);
+    check_hex({what, " prdata"}, 0, s.prdata);
+    if (refused) return;
+
+    if (counter_at(offset, kind, pair)) begin
+      reference.clear_counter(kind, pair, cycle);
+      return;
+    end
+
+    case (offset)
+      ADDR_CTRL: begin
+        ctrl_reg = data & 3;
+        reference.set_slicer_mode(cycle + 1, ctrl_reg);
+      end
+      ADDR_AFE: afe_reg = data & AFE_MASK;
+      ADDR_SHAPER: begin
+        shaper_reg = data & SHAPER_MASK;
+        reference.set_shaper(cycle + 1, shaper_reg & 'h7F,
+                             int'(signed'(7'((shaper_reg >> 8) & 'h7F))));
+      end
+      ADDR_DESKEW: begin
+        deskew_reg = 0;
+        for (int index = 0; index < NUM_PAIRS; index++) begin
+          int delay = (data >> (4 * index)) & 'hF;
+          if (delay > DESKEW_MAX) delay = DESKEW_MAX;
+          deskew_reg |= delay << (4 * index);
+          reference.set_deskew(cycle + 1, index, delay);
+        end
+      end
+      ADDR_CANCEL_SHIFT: begin
+        cancel_shift_reg = data & 'hFFFF;
+        for (int index = 0; index < NUM_PAIRS; index++) begin
+          reference.set_cancel_shift(cycle + 1, index, (data >> (4 * index)) & 3,
+                                     (data >> (4 * index + 2)) & 3);
+        end
+      end
+      ADDR_COEF_ADDR: coef_addr_reg = data & COEF_ADDR_MASK;
+      ADDR_COEF_WDATA: coef_wdata_reg = data & COEF_WDATA_MASK;
+      ADDR_COEF_CMD: if (command) start_command(data[1:0] == COEF_CMD_READ);
+      default: ;
+    endcase
+  endfunction
+
+  function void start_command(bit read);
+    command_active = 1;
+    command_cycle = cycle;
+    command_read = read;
+    command_unit = coef_unit_e'((coef_addr_reg >> 16) & 7);
+    command_filter = (coef_addr_reg >> 8) & 3;
+    command_pair = (coef_addr_reg >> 12) & 3;
+    command_tap = coef_addr_reg & 'h7F;
+    note(1, $sformatf("coefficient %s unit %0d pair %0d filter %0d tap %0d%s",
+                      read ? "read" : "load", command_unit, command_pair, command_filter,
+                      command_tap, read ? "" : $sformatf(" data %0d", coef_word(coef_wdata_reg))));
+    if (!read) begin
+      reference.load_coef(cycle + 2, command_unit, command_pair, command_filter, command_tap,
+                          coef_word(coef_wdata_reg));
+    end
+  endfunction
+
+endclass
