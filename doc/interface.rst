@@ -310,7 +310,7 @@ Let a write of READ or LOAD to COEF_CMD complete at the end of cycle C0.
   computation made in cycle C2 or later uses the new value. The specification
   lists the cycle in which each coefficient is read for a given symbol pair,
   which fixes exactly which symbols see the new value. Every soft symbol on the
-  RX port from cycle C1 + 10 onwards uses it.
+  RX port from cycle C1 + 12 onwards uses it, whatever the deskew.
 * READ captures the coefficient as it is held in cycle C1 and places it in
   COEF_RDATA at the end of cycle C2.
 * BUSY is high in cycles C1 and C2 and low from C3.
