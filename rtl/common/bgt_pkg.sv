@@ -30,6 +30,15 @@ package bgt_pkg;
   localparam int CANCEL_WINDOW_START = AFE_ECHO_LATENCY - FFE_CURSOR;
   localparam int TX_HIST_DEPTH = 160;
 
+  // Cycles, after the port cycle n of a symbol pair, in which each value is read
+  localparam int SHAPER_READ_CYCLE = 1;
+  localparam int FFE_TAP_READ_CYCLE = 3;
+  localparam int CANCEL_TAP_READ_CYCLE = 4;
+  localparam int GAIN_READ_CYCLE = 5;
+  localparam int CANCEL_SHIFT_READ_CYCLE = 6;
+  localparam int DFE_EARLY_READ_CYCLE = 7;
+  localparam int DFE_LOOP_READ_CYCLE = 8;
+
   // Pipeline latencies, in cycles
   localparam int DAC_LATENCY = 2;
   localparam int RX_LATENCY = 10;
@@ -96,6 +105,13 @@ package bgt_pkg;
   // Statistics
   localparam int COUNTER_W = 16;
 
+  // Control and APB ports
+  localparam int PHASE_CODE_W = 3;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+  localparam int APB_STRB_W = APB_DATA_W / 8;
+  localparam int APB_PROT_W = 3;
+
   // Scalar types
   typedef logic signed [ADC_W-1:0] adc_sample_t;
   typedef logic signed [CODE_W-1:0] pam_code_t;
@@ -148,14 +164,24 @@ package bgt_pkg;
     COEF_CMD_RSVD = 2'd3
   } coef_cmd_e;
 
+  // Read-data slots of one pair
+  typedef enum logic [1:0] {
+    COEF_SLOT_ECHO = 2'd0,
+    COEF_SLOT_NEXT = 2'd1,
+    COEF_SLOT_FFE  = 2'd2,
+    COEF_SLOT_DFE  = 2'd3
+  } coef_slot_e;
+
+  localparam int COEF_SLOTS = 4;
+
   typedef struct packed {
-    logic                            read;
-    logic                            load;
-    coef_unit_e                      unit;
-    logic [PAIR_IDX_W-1:0]           pair;
-    logic [COEF_FILTER_W-1:0]        filter;
-    logic [COEF_TAP_W-1:0]           tap;
-    logic signed [COEF_DATA_W-1:0]   data;
+    logic                          read;
+    logic                          load;
+    coef_unit_e                    unit;
+    logic [PAIR_IDX_W-1:0]         pair;
+    logic [COEF_FILTER_W-1:0]      filter;
+    logic [COEF_TAP_W-1:0]         tap;
+    logic signed [COEF_DATA_W-1:0] data;
   } coef_req_t;
 
   // Per-pair datapath configuration

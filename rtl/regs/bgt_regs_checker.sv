@@ -2,11 +2,7 @@
 
 module bgt_regs_checker
   import bgt_pkg::*;
-#(
-    localparam int APB_ADDR_W = 12,
-    localparam int APB_DATA_W = 32,
-    localparam int APB_STRB_W = APB_DATA_W / 8
-) (
+(
     input logic                          clk,
     input logic                          rst_n,
     input logic                          psel,

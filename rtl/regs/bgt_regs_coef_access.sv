@@ -3,9 +3,7 @@
 module bgt_regs_coef_access
   import bgt_pkg::*;
 #(
-    localparam int COEF_SLOTS = 4,
-    localparam int SLOT_W     = $clog2(COEF_SLOTS),
-    localparam int APB_DATA_W = 32
+    localparam int SLOT_W = $clog2(COEF_SLOTS)
 ) (
     input logic clk,
     input logic rst_n,

@@ -2,9 +2,7 @@
 
 module bgt_phase_input
   import bgt_pkg::*;
-#(
-    localparam int PHASE_CODE_W = 3
-) (
+(
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic   [PHASE_CODE_W-1:0] ctl_seq_phase,

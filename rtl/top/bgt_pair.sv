@@ -3,8 +3,7 @@
 module bgt_pair
   import bgt_pkg::*;
 #(
-    parameter  int PAIR       = 0,
-    localparam int COEF_SLOTS = 4
+    parameter int PAIR = 0
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,

@@ -2,13 +2,7 @@
 
 module bgt_top
   import bgt_pkg::*;
-#(
-    localparam int APB_ADDR_W   = 12,
-    localparam int APB_DATA_W   = 32,
-    localparam int APB_STRB_W   = APB_DATA_W / 8,
-    localparam int APB_PROT_W   = 3,
-    localparam int PHASE_CODE_W = 3
-) (
+(
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  logic [   NUM_PAIRS-1:0][LANES-1:0][ ADC_W-1:0] adc_dsp_sample,
@@ -34,7 +28,6 @@ module bgt_top
     output logic                                           pslverr
 );
 
-  localparam int COEF_SLOTS = 4;
   localparam int VALID_COUNT_W = $clog2(RX_LATENCY);
 
   logic                                                                   rst_sync_n;

@@ -60,11 +60,13 @@ module bgt_top_checker
   assign outputs_quiet = !dsp_dec_valid && (dsp_dac_word == '0) && (dsp_dec_soft == '0) &&
       (dsp_dec_symbol == '0) && !dsp_ctl_loc_rcvr_status;
 
+  // Skip the first edge, because a reset that is low from power-up gives no
+  // falling edge and the flops take it only at that edge.
   a_reset_outputs :
-  assert property (!rst_sync_n |-> outputs_quiet);
+  assert property (edge_seen && !rst_sync_n |-> outputs_quiet);
 
   a_loc_rcvr_low :
-  assert property (!dsp_ctl_loc_rcvr_status);
+  assert property (edge_seen |-> !dsp_ctl_loc_rcvr_status);
 
   // AFE outputs follow the register one cycle later, also in reset
   a_afe_follows :
