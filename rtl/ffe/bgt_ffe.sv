@@ -21,6 +21,8 @@ module bgt_ffe
   localparam int WINDOW_NEWEST = LANES * TAP_READ_CYCLE - 1;
   localparam int WINDOW_OFFSET = WINDOW_NEWEST - CURSOR - (LANES - 1);
   localparam int WINDOW_DEPTH = WINDOW_OFFSET + (LANES - 1) + TAPS;
+  localparam int SUM_CYCLE = TAP_READ_CYCLE + 1;
+  localparam int START_W = $clog2(SUM_CYCLE + 1);
 
   // Rounding and saturation
   localparam logic [FFE_COEF_W-1:0] TAP_BIAS = FFE_COEF_W'(1 << (FFE_DROP - 1));
@@ -34,6 +36,9 @@ module bgt_ffe
   typedef logic signed [FFE_ACC_W-1:0] tap_sum_t;
   typedef logic signed [GAIN_PROD_W-1:0] gain_product_t;
   typedef logic signed [ROUND_W-1:0] round_t;
+
+  logic [START_W-1:0] start_count;
+  logic sum_enable;
 
   adc_sample_t [LANES-1:0] adc_sample_s1;
   adc_sample_t [WINDOW_DEPTH-1:LANES] sample_history_s1;
@@ -146,11 +151,24 @@ module bgt_ffe
     end
   end
 
+  // Hold the sums at zero until the sum of pair 0 is formed. The outputs f[-4] to f[-1] would
+  // otherwise pick up the first samples through the precursor taps, and every stream must be
+  // zero at negative symbol indices.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_count <= '0;
+    end else if (!sum_enable) begin
+      start_count <= start_count + 1'b1;
+    end
+  end
+
+  assign sum_enable = (start_count == START_W'(SUM_CYCLE));
+
   // Sum the products
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_sum_s3 <= '0;
-    end else begin
+    end else if (sum_enable) begin
       for (int l = 0; l < LANES; l++) begin
         tap_sum_s3[l] <= sum_products(tap_product_s2[l]);
       end

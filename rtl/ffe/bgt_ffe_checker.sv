@@ -12,6 +12,7 @@ module bgt_ffe_checker
     // The pair and filter fields are matched by the pair wrapper.
     input coef_req_t                                                    reg_ffe_coef_req,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                                         sum_enable,
     input logic      [      LANES-1:0][       TAPS-1:0][     ADC_W-1:0] tap_sample_s1,
     input logic      [       TAPS-1:0][ FFE_COEF_W-1:0]                 bank_ffe_tap_stored,
     input logic      [GAIN_COEF_W-1:0]                                  bank_ffe_gain_stored,
@@ -132,7 +133,7 @@ module bgt_ffe_checker
     end
 
     always_ff @(posedge clk) begin
-      expected_sum_s3   <= product_total;
+      expected_sum_s3   <= sum_enable ? product_total : sum_value;
       expected_gain_s4  <= sum_value * gain_used;
       expected_round_s5 <= rnd(gain_value, GAIN_ROUND_SHIFT);
     end
@@ -221,9 +222,14 @@ module bgt_ffe_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_s1 && !read_s1 |-> ffe_reg_coef_rdata == coef_rdata_s1);
 
-  // Reset state
+  // Start of the sum stage
+  a_start_sums :
+  assert property (@(posedge clk) disable iff (!rst_n) !sum_enable |-> tap_sum_s3 == '0);
+
+  // Reset state, one edge after reset is seen, because a reset that is low from
+  // power-up gives no falling edge and the flops take it only at that edge
   a_reset_state :
-  assert property (@(posedge clk) !rst_n |-> ffe_dfe_out == '0 && ffe_reg_sat == '0 &&
+  assert property (@(posedge clk) !rst_n |=> ffe_dfe_out == '0 && ffe_reg_sat == '0 &&
                    ffe_reg_coef_rdata == '0 &&
                    bank_ffe_tap_stored[CURSOR] == FFE_MAIN_RESET &&
                    bank_ffe_gain_stored == GAIN_RESET);
@@ -237,6 +243,7 @@ bind bgt_ffe bgt_ffe_checker #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .reg_ffe_coef_req    (reg_ffe_coef_req),
+    .sum_enable          (sum_enable),
     .tap_sample_s1       (tap_sample_s1),
     .bank_ffe_tap_stored (bank_ffe_tap_stored),
     .bank_ffe_gain_stored(u_coef_bank.gain_stored),
