@@ -1,9 +1,5 @@
 // Bourget-DSP reference model
 
-// Compile with the 1800-2009 keywords because the fixed sample field soft is a
-// keyword from 1800-2012 on. Code outside the package can use the set_soft and
-// get_soft helpers to stay clear of it.
-`begin_keywords "1800-2009"
 package bgt_model_pkg;
 
   import bgt_pkg::*;
@@ -14,7 +10,7 @@ package bgt_model_pkg;
     int          adc[4][2];
     int          tx[4][2];
     int          dac[4][2];
-    int          soft[4][2];
+    int          soft_symbol[4][2];
     int          dec[4][2];
     bit          valid;
     int          afe_phase;
@@ -32,15 +28,6 @@ package bgt_model_pkg;
     bit          pready;
     bit          pslverr;
   } bgt_port_sample_t;
-
-  // Access to the soft field without the keyword
-  function automatic void set_soft(ref bgt_port_sample_t s, input int values[4][2]);
-    s.soft = values;
-  endfunction
-
-  function automatic int get_soft(bgt_port_sample_t s, int pair, int lane);
-    return s.soft[pair][lane];
-  endfunction
 
   // Statistics counters of the register map
   typedef enum int {
@@ -142,4 +129,3 @@ package bgt_model_pkg;
   `include "bgt_scoreboard.svh"
 
 endpackage
-`end_keywords

@@ -1,6 +1,5 @@
 // Reference model smoke test
 
-`begin_keywords "1800-2009"
 module bgt_model_smoke;
 
   import bgt_pkg::*;
@@ -153,7 +152,7 @@ module bgt_model_smoke;
       s.adc[pair][lane] = 0;
       s.tx[pair][lane] = 0;
       s.dac[pair][lane] = 0;
-      s.soft[pair][lane] = 0;
+      s.soft_symbol[pair][lane] = 0;
       s.dec[pair][lane] = 0;
     end
     s.valid = 0;
@@ -257,7 +256,7 @@ module bgt_model_smoke;
       if (s.paddr == 'h028 && cycle >= 19) s.penable = 1;
       if (cycle == 3) s.prdata = ID_WORD;
       if (cycle == 20) s.tx[1][1] = 3;
-      if (cycle == 33) s.soft[0][0] = 1;
+      if (cycle == 33) s.soft_symbol[0][0] = 1;
       scoreboard.sample(s);
     end
     scoreboard.report();
@@ -278,4 +277,3 @@ module bgt_model_smoke;
   end
 
 endmodule
-`end_keywords

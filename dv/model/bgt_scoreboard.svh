@@ -234,7 +234,7 @@ class bgt_scoreboard;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         check_int($sformatf("pair %0d lane %0d: dsp_dac_word", pair, lane), 0, s.dac[pair][lane]);
-        check_int($sformatf("pair %0d lane %0d: dsp_dec_soft", pair, lane), 0, s.soft[pair][lane]);
+        check_int($sformatf("pair %0d lane %0d: dsp_dec_soft", pair, lane), 0, s.soft_symbol[pair][lane]);
         check_int($sformatf("pair %0d lane %0d: dsp_dec_symbol", pair, lane), 0, s.dec[pair][lane]);
       end
     end
@@ -250,7 +250,7 @@ class bgt_scoreboard;
         check_symbol("dsp_dac_word", pair, lane, 2 * (cycle - DAC_LATENCY) + lane,
                      reference.dac_port[pair][lane], s.dac[pair][lane]);
         check_symbol("dsp_dec_soft", pair, lane, symbol, reference.soft_port[pair][lane],
-                     s.soft[pair][lane]);
+                     s.soft_symbol[pair][lane]);
         check_symbol("dsp_dec_symbol", pair, lane, symbol, reference.dec_port[pair][lane],
                      s.dec[pair][lane]);
       end
