@@ -1,0 +1,73 @@
+# Bourget-DSP top-level verification
+
+SHELL := /bin/bash
+
+BUILD_DIR ?= ../build/dv
+BUILD_ABS := $(abspath $(BUILD_DIR))
+
+VERILATOR ?= verilator
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+RTL_DIR ?= ../rtl
+RTL_LIST := $(RTL_DIR)/top/bgt_top.f
+SVA_LIST := $(RTL_DIR)/top/bgt_top_sva.f
+TB_LIST := tb/bgt_tb.f
+LINT_WAIVERS := $(wildcard $(RTL_DIR)/bgt_lint.vlt model/bgt_model_lint.vlt)
+
+OBJ_DIR := $(BUILD_ABS)/obj
+BINARY := $(OBJ_DIR)/Vbgt_tb_top
+CHANNEL_DIR := $(BUILD_ABS)/channels
+SOURCES := $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f model/*.sv model/*.svh tb/*.sv tb/*.svh tb/*.f tests/*.sv)
+
+VERILATOR_FLAGS := --binary --build -j 0 --timing --assert \
+  --x-initial unique --x-assign unique --timescale 1ns/1ps \
+  --top-module bgt_tb_top -Wno-fatal -Mdir $(OBJ_DIR)
+
+CHANNELS := 0m 50m 100m edge
+DESIGNS := 0m 50m 100m 0m_fs edge
+CHANNEL_FILES := $(foreach tag,$(CHANNELS),$(CHANNEL_DIR)/channel_$(tag).txt)
+DESIGN_FILES := $(foreach tag,$(DESIGNS),$(CHANNEL_DIR)/coef_$(tag).txt)
+
+RUN_TESTS = $(PYTHON) scripts/bgt_run_tests.py --binary $(BINARY) --list tests/bgt_test_list.txt \
+  --known tests/known_failures.txt --jobs $(JOBS)
+
+.PHONY: all build channels test long clean
+.SECONDARY: $(CHANNEL_FILES)
+
+all: test
+
+build: $(BINARY)
+
+$(BINARY): $(SOURCES)
+	@mkdir -p $(OBJ_DIR)
+	@echo "build: Verilator build of bgt_tb_top in $(OBJ_DIR)"
+	@$(VERILATOR) $(VERILATOR_FLAGS) $(LINT_WAIVERS) -F $(RTL_LIST) -F $(SVA_LIST) -F $(TB_LIST) \
+	  > $(BUILD_ABS)/build.log 2>&1 || { tail -n 60 $(BUILD_ABS)/build.log; echo "build: failed"; exit 1; }
+	@echo "build: done, $$(grep -c '^%Warning' $(BUILD_ABS)/build.log) warnings (log $(BUILD_ABS)/build.log)"
+
+channels:
+	@mkdir -p $(CHANNEL_DIR)
+	@$(MAKE) --no-print-directory -s -j 4 $(DESIGN_FILES)
+
+$(CHANNEL_DIR)/channel_%m.txt: scripts/bgt_channel.py
+	@$(PYTHON) scripts/bgt_channel.py --length $* --seed 1 --out $@
+
+$(CHANNEL_DIR)/channel_edge.txt: scripts/bgt_channel.py
+	@$(PYTHON) scripts/bgt_channel.py --length 0 --echo-edge 124 --seed 2 --out $@
+
+$(CHANNEL_DIR)/coef_0m_fs.txt: $(CHANNEL_DIR)/channel_0m.txt scripts/bgt_double_model.py
+	@$(PYTHON) scripts/bgt_double_model.py --channel $< --full-scale --out $@
+
+$(CHANNEL_DIR)/coef_%.txt: $(CHANNEL_DIR)/channel_%.txt scripts/bgt_double_model.py
+	@$(PYTHON) scripts/bgt_double_model.py --channel $< --out $@
+
+test: build channels
+	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs --timeout 900 +CHANNEL_DIR=$(CHANNEL_DIR)
+
+long: build channels
+	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs_long --timeout 7200 +CHANNEL_DIR=$(CHANNEL_DIR) +LONG \
+	  +WATCHDOG=20000000
+
+clean:
+	rm -rf $(BUILD_ABS)

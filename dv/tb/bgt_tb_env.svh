@@ -1,0 +1,512 @@
+// Testbench environment
+
+class bgt_tb_env;
+  virtual bgt_tb_if vif;
+  string test_name;
+  string channel_dir;
+  bit long_run;
+  longint unsigned seed;
+
+  bgt_tb_rng rng;
+  bgt_scoreboard scoreboard;
+  bgt_tb_channel channel;
+  bgt_tb_adc adc;
+  bgt_tb_dac dac;
+  bgt_tb_partner partner;
+  bgt_tb_apb_host apb;
+  bgt_tb_coef_file coefs;
+
+  // Stimulus settings
+  tx_mode_e tx_mode;
+  real tx_illegal_rate;
+  adc_mode_e adc_mode;
+  int adc_random_span;
+  int ctl_phase;
+  bit ctl_role;
+  real phase_illegal_rate;
+  bit sample_on;
+
+  // Cycle state
+  longint tb_cycle;
+  int high_edges;
+  longint dut_cycle;
+  longint symbol0;
+  longint watchdog_cycles;
+  int errors;
+  int error_prints;
+  bit finished;
+
+  // Events driven in DUT cycles
+  int illegal_tx_count[NUM_PAIRS];
+  int illegal_phase_count;
+
+  // Slicer SNR monitor
+  bit snr_on;
+  real error_power[NUM_PAIRS];
+  real level_power[NUM_PAIRS];
+  longint snr_count[NUM_PAIRS];
+
+  // Alignment monitor: decisions against the partner symbols
+  bit align_on;
+  int align_delay[NUM_PAIRS];
+  int align_deskew[NUM_PAIRS];
+  longint align_checks;
+  int align_errors;
+  int decision_count[NUM_PAIRS][5];
+  int decision_other;
+
+  // Echo and NEXT cancellation monitor
+  bit cancel_on;
+  int cancel_deskew[NUM_PAIRS];
+  real cancel_input[NUM_PAIRS];
+  real cancel_residual[NUM_PAIRS];
+  real cancel_clean[NUM_PAIRS];
+  longint cancel_count[NUM_PAIRS];
+  real ffe_used[NUM_PAIRS][FFE_TAPS];
+  real gain_used[NUM_PAIRS];
+  real gained_history[NUM_PAIRS][HISTORY];
+  real quant_history[NUM_PAIRS][HISTORY];
+
+  function new(virtual bgt_tb_if port, string name, longint unsigned start_seed);
+    vif = port;
+    test_name = name;
+    seed = start_seed;
+    rng = new(seed);
+    scoreboard = new("scoreboard");
+    channel = new(rng);
+    adc = new();
+    dac = new();
+    partner = new(rng);
+    apb = new(vif, rng);
+    coefs = null;
+
+    tx_mode = TX_PAM5;
+    tx_illegal_rate = 0.0;
+    adc_mode = ADC_ZERO;
+    adc_random_span = 512;
+    ctl_phase = int'(PHASE_DATA);
+    ctl_role = 1'b0;
+    phase_illegal_rate = 0.0;
+    sample_on = 1'b1;
+
+    tb_cycle = 0;
+    high_edges = 0;
+    dut_cycle = -1;
+    symbol0 = 0;
+    watchdog_cycles = 400000;
+    errors = 0;
+    error_prints = 0;
+    finished = 1'b0;
+    illegal_phase_count = 0;
+    foreach (illegal_tx_count[pair]) illegal_tx_count[pair] = 0;
+    snr_on = 1'b0;
+    align_on = 1'b0;
+    cancel_on = 1'b0;
+    clear_monitors();
+
+    // Reset falls just after time zero, so that the asynchronous reset sees an edge
+    vif.rst_n = 1'b1;
+    vif.adc_dsp_sample = '0;
+    vif.pcs_dsp_tx_code = '0;
+    vif.ctl_dsp_phase = 3'(ctl_phase);
+    vif.ctl_dsp_role = ctl_role;
+    apb.idle();
+  endfunction
+
+  function void clear_monitors();
+    align_checks   = 0;
+    align_errors   = 0;
+    decision_other = 0;
+    foreach (error_power[pair]) begin
+      error_power[pair] = 0.0;
+      level_power[pair] = 0.0;
+      snr_count[pair] = 0;
+      cancel_input[pair] = 0.0;
+      cancel_residual[pair] = 0.0;
+      cancel_clean[pair] = 0.0;
+      cancel_count[pair] = 0;
+      foreach (decision_count[pair][level]) decision_count[pair][level] = 0;
+    end
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    if (error_prints < 40) $display("bgt_tb: ERROR at cycle %0d: %s", dut_cycle, message);
+    error_prints++;
+  endfunction
+
+  function void check(bit condition, string message);
+    if (!condition) fail(message);
+  endfunction
+
+  function void note(string message);
+    $display("bgt_tb: %s", message);
+  endfunction
+
+  function int scaled(int short_value, int long_value);
+    return long_run ? long_value : short_value;
+  endfunction
+
+  function void check_reset_outputs(string when);
+    if (vif.pready !== 1'b0 || vif.dsp_dec_valid !== 1'b0 || vif.dsp_dac_word !== '0 || vif.dsp_dec_soft !== '0 ||
+        vif.dsp_dec_symbol !== '0 || vif.dsp_ctl_loc_rcvr_status !== 1'b0)
+      fail($sformatf(
+           "outputs not at their reset values in reset, %s (pready %b valid %b status %b)",
+           when,
+           vif.pready,
+           vif.dsp_dec_valid,
+           vif.dsp_ctl_loc_rcvr_status
+           ));
+  endfunction
+
+  // DUT cycle of the cycle in progress, -1 while in reset or releasing
+  function longint current_dut_cycle();
+    return (vif.rst_n === 1'b1 && high_edges >= 2) ? 64'(high_edges - 2) : -1;
+  endfunction
+
+  task run();
+    #1;
+    vif.rst_n = 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst_n === 1'b1) high_edges++;
+      else high_edges = 0;
+      tb_cycle++;
+      #1;
+      drive();
+      @(negedge vif.clk);
+      observe();
+    end
+  endtask
+
+  function int draw_tx_code();
+    int code;
+    case (tx_mode)
+      TX_ZERO: code = 0;
+      TX_TRAINING: code = 2 * rng.range(-1, 1);
+      TX_ANY_CODE: code = rng.range(-4, 3);
+      default: code = rng.range(-2, 2);
+    endcase
+    if (tx_illegal_rate > 0.0 && rng.chance(tx_illegal_rate)) begin
+      case (rng.range(
+          0, 2
+      ))
+        0: code = 3;
+        1: code = -3;
+        default: code = -4;
+      endcase
+    end
+    return code;
+  endfunction
+
+  function void drive();
+    longint cycle;
+    longint index;
+    int code;
+    int sample;
+    int phase_code;
+    real line_value;
+    real gained;
+
+    cycle = current_dut_cycle();
+    adc.step();
+    partner.advance(2 * tb_cycle + 1 + PARTNER_LOOKAHEAD, channel);
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      index = 2 * tb_cycle + 64'(lane);
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        // TX code from the PCS
+        code = draw_tx_code();
+        if (cycle >= 0 && (code == 3 || code < -2)) illegal_tx_count[pair]++;
+        vif.pcs_dsp_tx_code[pair][lane] = 3'(code);
+
+        // ADC sample
+        case (adc_mode)
+          ADC_CHANNEL: begin
+            line_value =
+                channel.sample(pair, index, adc.position, adc.position + partner.position_offset());
+            sample = adc.convert(line_value, gained);
+            gained_history[pair][int'(index&HISTORY_MASK)] = gained;
+            quant_history[pair][int'(index&HISTORY_MASK)] = real'(sample) - gained;
+          end
+          ADC_RANDOM: sample = rng.range(-adc_random_span, adc_random_span - 1);
+          default: sample = 0;
+        endcase
+        vif.adc_dsp_sample[pair][lane] = 10'(sample);
+      end
+    end
+
+    // PHY control inputs
+    phase_code = ctl_phase;
+    if (phase_illegal_rate > 0.0 && rng.chance(phase_illegal_rate)) begin
+      phase_code = rng.range(4, 7);
+      if (cycle >= 0) illegal_phase_count++;
+    end
+    vif.ctl_dsp_phase = 3'(phase_code);
+    vif.ctl_dsp_role  = ctl_role;
+  endfunction
+
+  function void observe();
+    bgt_port_sample_t port;
+    int word;
+
+    dut_cycle = current_dut_cycle();
+    if (dut_cycle == 0) symbol0 = 2 * tb_cycle;
+
+    // Every port value of this cycle to the scoreboard
+    port.rst_n = vif.rst_n;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        port.adc[pair][lane] = sign_extend(longint'(vif.adc_dsp_sample[pair][lane]), ADC_W);
+        port.tx[pair][lane] = sign_extend(longint'(vif.pcs_dsp_tx_code[pair][lane]), CODE_W);
+        port.dac[pair][lane] = sign_extend(longint'(vif.dsp_dac_word[pair][lane]), DAC_W);
+        port.soft_symbol[pair][lane] = sign_extend(longint'(vif.dsp_dec_soft[pair][lane]), SOFT_W);
+        port.dec[pair][lane] = sign_extend(longint'(vif.dsp_dec_symbol[pair][lane]), CODE_W);
+      end
+    end
+    port.valid = vif.dsp_dec_valid;
+    port.afe_phase = int'(vif.dsp_afe_phase);
+    port.afe_gain = int'(vif.dsp_afe_gain);
+    port.role = vif.ctl_dsp_role;
+    port.phase = int'(vif.ctl_dsp_phase);
+    port.loc_rcvr_status = vif.dsp_ctl_loc_rcvr_status;
+    port.psel = vif.psel;
+    port.penable = vif.penable;
+    port.pwrite = vif.pwrite;
+    port.paddr = int'(vif.paddr);
+    port.pwdata = vif.pwdata;
+    port.pstrb = int'(vif.pstrb);
+    port.prdata = vif.prdata;
+    port.pready = vif.pready;
+    port.pslverr = vif.pslverr;
+    if (sample_on) scoreboard.sample(port);
+
+    // DAC words onto the line
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        word = sign_extend(longint'(vif.dsp_dac_word[pair][lane]), DAC_W);
+        channel.push_local(pair, 2 * tb_cycle + 64'(lane), dac.level(word));
+      end
+    end
+    adc.command(int'(vif.dsp_afe_phase), int'(vif.dsp_afe_gain));
+
+    if (dut_cycle >= 64'(RX_LATENCY) && vif.dsp_dec_valid === 1'b1) monitor();
+
+    if (tb_cycle % 100000 == 0) note($sformatf("%s: cycle %0d", test_name, tb_cycle));
+    if (tb_cycle >= watchdog_cycles && !finished) begin
+      fail($sformatf("watchdog: test still running after %0d cycles", tb_cycle));
+      finish();
+    end
+  endfunction
+
+  function void monitor();
+    longint position;
+    longint symbol;
+    int soft_value;
+    int decision;
+    int expected;
+    int error;
+    real filtered;
+    real filtered_quant;
+    int slot;
+
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        position   = 2 * (dut_cycle - 64'(RX_LATENCY)) + 64'(lane);
+        soft_value = sign_extend(longint'(vif.dsp_dec_soft[pair][lane]), SOFT_W);
+        decision   = sign_extend(longint'(vif.dsp_dec_symbol[pair][lane]), CODE_W);
+        if (decision >= -2 && decision <= 2) decision_count[pair][decision+2]++;
+        else decision_other++;
+
+        if (snr_on) begin
+          error = soft_value - SOFT_LEVEL * decision;
+          error_power[pair] += real'(error) * real'(error);
+          level_power[pair] += real'(decision * decision);
+          snr_count[pair]++;
+        end
+
+        if (align_on) begin
+          symbol = position - 64'(align_deskew[pair]);
+          if (symbol >= 0 && symbol0 + symbol - 64'(align_delay[pair]) >= 0) begin
+            expected = partner.symbol(pair, symbol0 + symbol - 64'(align_delay[pair]));
+            align_checks++;
+            if (decision != expected) begin
+              align_errors++;
+              if (align_errors <= 8)
+                $display(
+                    "bgt_tb: pair %0d lane %0d DUT cycle %0d: decision %0d, partner sent %0d",
+                    pair,
+                    lane,
+                    dut_cycle,
+                    decision,
+                    expected
+                );
+            end
+          end
+        end
+
+        // Echo at the canceller input, rebuilt from the ADC input with the loaded FFE
+        if (cancel_on) begin
+          symbol = position - 64'(cancel_deskew[pair]);
+          if (symbol >= 64'(FFE_TAPS)) begin
+            filtered = 0.0;
+            filtered_quant = 0.0;
+            for (int tap = 0; tap < FFE_TAPS; tap++) begin
+              slot = int'((symbol0 + symbol + 64'(FFE_CURSOR - tap)) & HISTORY_MASK);
+              filtered += ffe_used[pair][tap] * gained_history[pair][slot];
+              filtered_quant += ffe_used[pair][tap] * quant_history[pair][slot];
+            end
+            filtered *= gain_used[pair] / 16777216.0;
+            filtered_quant *= gain_used[pair] / 16777216.0;
+            cancel_input[pair] += filtered * filtered;
+            cancel_residual[pair] += real'(soft_value) * real'(soft_value);
+            cancel_clean[pair] += (real'(soft_value) - filtered_quant) * (real'(soft_value) - filtered_quant);
+            cancel_count[pair]++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Advance to the drive slot of a later cycle
+  task cycles(int count);
+    repeat (count) @(posedge vif.clk);
+    #2;
+  endtask
+
+  task reset_dut(int low_cycles);
+    vif.rst_n = 1'b0;
+    cycles(low_cycles);
+    vif.rst_n = 1'b1;
+    cycles(2);
+  endtask
+
+  // Register access with the expected error response
+  task write_reg(int address, int unsigned data, bit expect_error = 1'b0, bit [3:0] strobe = 4'hF);
+    bit error;
+    int unsigned rdata;
+    apb.transfer(1'b1, address, data, strobe, rdata, error);
+    if (error != expect_error)
+      fail(
+          $sformatf(
+          "write of 0x%08h to 0x%03h: PSLVERR %0d, expected %0d", data, address, error, expect_error
+          ));
+    if (rdata != 0) fail($sformatf("write to 0x%03h returned PRDATA 0x%08h", address, rdata));
+  endtask
+
+  task read_reg(int address, output int unsigned data, input bit expect_error = 1'b0);
+    bit error;
+    apb.read(address, data, error);
+    if (error != expect_error)
+      fail($sformatf("read of 0x%03h: PSLVERR %0d, expected %0d", address, error, expect_error));
+    if (error && data != 0)
+      fail($sformatf("failed read of 0x%03h returned PRDATA 0x%08h", address, data));
+  endtask
+
+  task expect_reg(int address, int unsigned expected, int unsigned mask = 32'hFFFF_FFFF);
+    int unsigned data;
+    read_reg(address, data);
+    if ((data & mask) != (expected & mask))
+      fail($sformatf(
+           "read of 0x%03h returned 0x%08h, expected 0x%08h", address, data & mask, expected & mask
+           ));
+  endtask
+
+  task load_coef(int unit, int pair, int filter, int tap, int unsigned word);
+    int error_count;
+    apb.coef_load(unit, pair, filter, tap, word, error_count);
+    if (error_count != 0)
+      fail($sformatf(
+           "LOAD of unit %0d pair %0d filter %0d tap %0d got PSLVERR", unit, pair, filter, tap));
+  endtask
+
+  task read_coef(int unit, int pair, int filter, int tap, output int value);
+    int error_count;
+    apb.coef_read(unit, pair, filter, tap, value, error_count);
+    if (error_count != 0)
+      fail($sformatf(
+           "READ of unit %0d pair %0d filter %0d tap %0d got PSLVERR", unit, pair, filter, tap));
+  endtask
+
+  // Channel and coefficient files made by the scripts
+  function void open_channel(string channel_tag, string coef_tag);
+    coefs = new();
+    if (!channel.load({channel_dir, "/channel_", channel_tag, ".txt"}))
+      fail($sformatf("channel %s missing", channel_tag));
+    if (!coefs.load({channel_dir, "/coef_", coef_tag, ".txt"}))
+      fail($sformatf("coefficients %s missing", coef_tag));
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int tap = 0; tap < FFE_TAPS; tap++) ffe_used[pair][tap] = coefs.ffe_used(pair, tap);
+      gain_used[pair] = coefs.gain_used(pair);
+      align_delay[pair] = coefs.delay[pair];
+      align_deskew[pair] = coefs.deskew[pair];
+      cancel_deskew[pair] = coefs.deskew[pair];
+    end
+    note($sformatf(
+         "channel %s (%0.0f m), coefficients %s, AFE phase %0d gain code %0d",
+         channel_tag,
+         channel.length_m,
+         coef_tag,
+         coefs.afe_phase,
+         coefs.afe_gain
+         ));
+  endfunction
+
+  // Program the AFE, the pair settings and every coefficient of a set
+  task program_design(bgt_tb_coef_file set);
+    int unsigned deskew_word;
+    int unsigned shift_word;
+    write_reg(REG_AFE, (set.afe_gain << 8) | set.afe_phase);
+    deskew_word = 0;
+    shift_word  = 0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      deskew_word |= set.deskew[pair] << (4 * pair);
+      shift_word |= (set.echo_shift[pair] | (set.next_shift[pair] << 2)) << (4 * pair);
+    end
+    write_reg(REG_DESKEW, deskew_word);
+    write_reg(REG_CANCEL_SHIFT, shift_word);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int tap = 0; tap < FFE_TAPS; tap++) load_coef(2, pair, 0, tap, set.ffe[pair][tap]);
+      load_coef(4, pair, 0, 0, set.gain[pair]);
+      for (int tap = 0; tap < DFE_TAPS; tap++) load_coef(3, pair, 0, tap, set.dfe[pair][tap]);
+      for (int tap = 0; tap < EC_TAPS; tap++) load_coef(0, pair, 0, tap, set.echo[pair][tap]);
+      for (int filter = 0; filter < NEXT_FILTERS; filter++) begin
+        for (int tap = 0; tap < NEXT_TAPS; tap++)
+        load_coef(1, pair, filter, tap, set.next[pair][filter][tap]);
+      end
+    end
+    note($sformatf(
+         "loaded %0d coefficients per pair",
+         FFE_TAPS + 1 + DFE_TAPS + EC_TAPS + NEXT_FILTERS * NEXT_TAPS
+         ));
+  endtask
+
+  // Slicer SNR per pair in dB
+  function real snr_db(int pair);
+    if (snr_count[pair] == 0 || error_power[pair] <= 0.0) return 99.0;
+    return decibel(level_power[pair] * real'(SOFT_LEVEL * SOFT_LEVEL) / error_power[pair]);
+  endfunction
+
+  function void finish();
+    int unsigned board_errors;
+    int unsigned board_checks;
+    if (finished) return;
+    finished = 1'b1;
+    scoreboard.report();
+    board_errors = scoreboard.error_count();
+    board_checks = scoreboard.check_count();
+    if (apb.timeouts != 0) fail($sformatf("%0d APB transfers timed out", apb.timeouts));
+    if (board_checks == 0) fail("the scoreboard made no checks");
+    $display(
+        "bgt_tb: %s: %0d cycles, %0d APB transfers, %0d scoreboard checks, %0d scoreboard errors, %0d testbench errors",
+        test_name, tb_cycle, apb.transfers, board_checks, board_errors, errors);
+    if (board_errors == 0 && errors == 0) begin
+      $display("bgt_tb: TEST %s PASSED", test_name);
+      $finish;
+    end else begin
+      $display("bgt_tb: TEST %s FAILED", test_name);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,168 @@
+// Bourget-DSP testbench models
+
+package bgt_tb_pkg;
+  import bgt_pkg::*;
+  import bgt_model_pkg::*;
+
+  // Register offsets
+  localparam int REG_ID = 'h000;
+  localparam int REG_CTRL = 'h004;
+  localparam int REG_STATUS = 'h008;
+  localparam int REG_AFE = 'h00C;
+  localparam int REG_SHAPER = 'h010;
+  localparam int REG_DESKEW = 'h014;
+  localparam int REG_CANCEL_SHIFT = 'h018;
+  localparam int REG_COEF_ADDR = 'h020;
+  localparam int REG_COEF_WDATA = 'h024;
+  localparam int REG_COEF_RDATA = 'h028;
+  localparam int REG_COEF_CMD = 'h02C;
+  localparam int REG_CNT_ILLEGAL_PHASE = 'h030;
+  localparam int REG_CNT_ILLEGAL_TX = 'h040;
+  localparam int REG_CNT_FFE_SAT = 'h050;
+  localparam int REG_CNT_SUM_SAT = 'h060;
+
+  localparam int unsigned ID_VALUE = 32'h4247_5401;
+  localparam int AFE_RESET = 'h2000;
+  localparam int SHAPER_RESET = 'h2060;
+
+  // Coefficient ranges and counts per unit
+  localparam int CANCEL_LIMIT = 8388095;
+  localparam int FFE_LIMIT = 524255;
+  localparam int DFE_LIMIT = 524255;
+  localparam int GAIN_LIMIT = 1048567;
+  localparam int FFE_MAIN_STORED = 262144;
+  localparam int GAIN_STORED = 65536;
+
+  // Testbench geometry
+  localparam int PHASES = 128;
+  localparam int HISTORY = 1024;
+  localparam longint HISTORY_MASK = 64'(HISTORY - 1);
+  localparam longint PARTNER_LOOKAHEAD = 4;
+  localparam int AFE_COMMAND_DELAY = 3;
+
+  typedef enum int {
+    TX_ZERO,
+    TX_PAM5,
+    TX_TRAINING,
+    TX_ANY_CODE
+  } tx_mode_e;
+
+  typedef enum int {
+    ADC_CHANNEL,
+    ADC_RANDOM,
+    ADC_ZERO
+  } adc_mode_e;
+
+  typedef enum int {
+    PARTNER_SILENT,
+    PARTNER_PAM5,
+    PARTNER_TRAINING
+  } partner_mode_e;
+
+  function automatic int sign_extend(longint value, int width);
+    longint mask;
+    mask  = (longint'(1) << width) - 1;
+    value = value & mask;
+    if (value >= (longint'(1) << (width - 1))) value = value - (longint'(1) << width);
+    return int'(value);
+  endfunction
+
+  function automatic longint round_shift(longint value, int shift);
+    return (value + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic real decibel(real value);
+    if (value <= 0.0) return -300.0;
+    return 10.0 * $log10(value);
+  endfunction
+
+  function automatic int coef_address(int unit, int pair, int filter, int tap);
+    return (unit << 16) | (pair << 12) | (filter << 8) | tap;
+  endfunction
+
+  // Number of taps, or zero where the unit does not exist
+  function automatic int coef_taps(int unit, int filter);
+    case (unit)
+      0: return (filter == 0) ? EC_TAPS : 0;
+      1: return (filter < NEXT_FILTERS) ? NEXT_TAPS : 0;
+      2: return (filter == 0) ? FFE_TAPS : 0;
+      3: return (filter == 0) ? DFE_TAPS : 0;
+      4: return (filter == 0) ? 1 : 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Clamp a 24-bit COEF_WDATA word, taken as two's complement, to the unit range
+  function automatic int coef_clamp_word(int unit, int unsigned word);
+    int value;
+    int low;
+    int high;
+    value = sign_extend(longint'(word), COEF_DATA_W);
+    case (unit)
+      0, 1: begin
+        low  = -CANCEL_LIMIT;
+        high = CANCEL_LIMIT;
+      end
+      2: begin
+        low  = -FFE_LIMIT;
+        high = FFE_LIMIT;
+      end
+      3: begin
+        low  = -DFE_LIMIT;
+        high = DFE_LIMIT;
+      end
+      default: begin
+        low  = 0;
+        high = GAIN_LIMIT;
+      end
+    endcase
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  typedef struct {
+    int unit;
+    int pair;
+    int filter;
+    int tap;
+  } coef_slot_t;
+
+  typedef coef_slot_t coef_slot_list_t[$];
+
+  // Every coefficient of every unit of every pair
+  function automatic coef_slot_list_t all_coefficients();
+    coef_slot_list_t slots;
+    coef_slot_t slot;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int unit = 0; unit < 5; unit++) begin
+        for (int filter = 0; filter < NEXT_FILTERS; filter++) begin
+          for (int tap = 0; tap < coef_taps(unit, filter); tap++) begin
+            slot.unit = unit;
+            slot.pair = pair;
+            slot.filter = filter;
+            slot.tap = tap;
+            slots.push_back(slot);
+          end
+        end
+      end
+    end
+    return slots;
+  endfunction
+
+  function automatic int coef_reset_value(int unit, int tap);
+    if (unit == 2 && tap == FFE_CURSOR) return FFE_MAIN_STORED;
+    if (unit == 4) return GAIN_STORED;
+    return 0;
+  endfunction
+
+  `include "bgt_tb_rng.svh"
+  `include "bgt_tb_channel.svh"
+  `include "bgt_tb_adc.svh"
+  `include "bgt_tb_dac.svh"
+  `include "bgt_tb_partner.svh"
+  `include "bgt_tb_coef_file.svh"
+  `include "bgt_tb_apb_host.svh"
+  `include "bgt_tb_env.svh"
+
+endpackage
