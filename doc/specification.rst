@@ -28,7 +28,9 @@ later (odd) one.
   the slicer error of output symbol ``m``.
 
 Every stream is zero at negative indices, because all state is reset to zero
-(the FFE main tap and the gain trim excepted, see `Reset`_).
+(the FFE main tap and the gain trim excepted, see `Reset`_). This includes the
+FFE output: ``f[m]`` is zero for ``m < 0``, although the formula below would
+reach the samples ``x[0]`` to ``x[3]`` through the precursor taps.
 
 Operators
 ~~~~~~~~~

@@ -1,0 +1,111 @@
+Test plan
+=========
+
+The block is verified at the top level against one transaction-level
+fixed-point reference model, written from the specification and the interface
+document without reference to the RTL. The model is serial, symbol by symbol,
+and a port-level scoreboard maps its symbols to the two-parallel port timing,
+decodes every APB transfer on its own and checks every output in every cycle.
+Because the model is serial and the datapath is two-parallel, every passing
+comparison also shows that the two-parallel datapath equals the serial
+definition. Only the DFE lookahead, the hardest loop of the block, has a unit
+testbench of its own, against a serial DFE.
+
+Every simulation runs with the bound checkers' assertions on and from random
+initial state (``--x-initial unique`` at build, ``+verilator+rand+reset+2`` and
+a fixed seed per test at run). The channel responses and the ideal coefficients
+are generated with NumPy and SciPy in the build folder when the tests run.
+
+Top-level tests
+---------------
+
+``make test`` runs the short versions below. ``make -C dv long`` runs the same
+list with long traffic.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``smoke``
+     - reset, ID, RX valid in cycle 10, outputs against the model with reset
+       coefficients
+   * - ``ideal_0m``, ``ideal_50m``, ``ideal_100m``
+     - ideal coefficients from the double-precision model loaded over APB,
+       bit-exact agreement with the model at each cable length
+   * - ``snr_0m``, ``snr_50m``, ``snr_100m``
+     - slicer SNR of the block and of the double-precision model on the same
+       channel and noise, printed against the 0.5 dB target
+   * - ``random_coefs``
+     - random coefficients in every unit and random shifts, random ADC and TX
+       streams, saturation at both nodes
+   * - ``full_scale_0m``
+     - 0 m with the ADC driven near full scale
+   * - ``echo_edge``
+     - an echo response that ends at the far edge of the 128-tap window
+   * - ``echo_cancel_0m``
+     - residual echo plus NEXT at 0 m with ideal loaded coefficients, the
+       partner silent and no noise, printed against the 45 dB target together
+       with the coefficient-quantization share
+   * - ``deskew_sweep``
+     - every deskew value on every pair, decisions aligned with the partner's
+       symbols
+   * - ``deskew_change``
+     - deskew changed in traffic
+   * - ``training_symbols``
+     - the partner sends -2, 0 and +2 and the training slicer decides them
+   * - ``illegal_codes``
+     - illegal TX codes replaced by 0 and counted, illegal phase codes held and
+       counted
+   * - ``coef_access``
+     - load and read back every coefficient of every unit of every pair,
+       clamping of out-of-range loads
+   * - ``apb_rules``
+     - PSLVERR cases, PSTRB, wait states while BUSY, back-to-back transfers
+   * - ``reset_traffic``
+     - reset in mid-traffic and an APB access in the first cycle after reset
+
+Unit testbench
+--------------
+
+``dv/unit/dfe`` checks ``bgt_dfe_slicer`` against a serial DFE with random and
+directed cases: every tap at its range limits, runs of each level, saturation
+at both rails, both symbol sets and switches between them, exact threshold
+ties, loads in traffic and reset in mid-traffic.
+
+Planned tests
+-------------
+
+The start-up sequencer, the adaptation and timing recovery are not built yet.
+Their tests are planned as follows, together with the cases of the design
+review (``doc/design_review.rst``) that they cover.
+
+.. list-table:: Planned tests
+   :header-rows: 1
+
+   * - Test
+     - What it will show
+   * - Leader start-up at 0, 50, 100 m
+     - Loc_rcvr_status OK within 300,000 symbols under a PHY-control model that
+       advances only on Loc_rcvr_status, partner silent for several times first
+   * - Follower start-up at 0, 50, 100 m and +150, -150 ppm
+     - the same target, status dropped on entry to TRAINING and measured at the
+       second OK, phase wraps absorbed with no symbol lost or repeated
+   * - Steady-state SNR and residual echo with adaptation
+     - the SNR and 45 dB targets with adapted coefficients
+   * - SER at 100 m over 1e6 symbols per pair
+     - the block's SER within 1.5 times the floating-point model's, both error
+       counts printed
+   * - Replug in DATA and in TRAINING
+     - MSE rises, status drops, the port returns through IDLE and retrains,
+       no maxwait expiry in DATA
+   * - Sustained clipping after a replug
+     - status drops when the overload hold-off lasts past its limit
+   * - 64-symbol saturation burst
+     - no status drop and no update during the hold-off
+   * - Partner silent in DATA
+     - status drops
+   * - Non-converging training
+     - maxwait expiries at maxwait intervals, no hang
+   * - Freeze through IDLE and restarts, role change and retraining
+     - frozen coefficients never change, role and phase on the same edge
