@@ -1,0 +1,107 @@
+# Bourget-DSP build
+
+SHELL := /bin/bash
+
+BUILD_DIR ?= build
+BUILD_ABS := $(abspath $(BUILD_DIR))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+STA ?= sta
+
+LINT_WAIVERS := rtl/bgt_lint.vlt
+COMMON_LIST := rtl/common/bgt_common.f
+TOP_LIST := rtl/top/bgt_top.f
+TOP := bgt_top
+
+# Lint builds: file lists and top module of each
+LINT_BUILDS := top common txhist echo next ffe dfe deskew seq regs
+
+lint_lists_top := $(TOP_LIST)
+lint_lists_common := $(COMMON_LIST)
+lint_lists_txhist := $(COMMON_LIST) rtl/txhist/bgt_txhist.f
+lint_lists_echo := $(COMMON_LIST) rtl/echo/bgt_echo.f
+lint_lists_next := $(COMMON_LIST) rtl/next/bgt_next.f
+lint_lists_ffe := $(COMMON_LIST) rtl/ffe/bgt_ffe.f
+lint_lists_dfe := $(COMMON_LIST) rtl/dfe/bgt_dfe.f
+lint_lists_deskew := $(COMMON_LIST) rtl/dfe/bgt_dfe.f
+lint_lists_seq := $(COMMON_LIST) rtl/seq/bgt_seq.f
+lint_lists_regs := $(COMMON_LIST) rtl/regs/bgt_regs.f
+
+lint_top_top := $(TOP)
+lint_top_common := bgt_reset_sync
+lint_top_txhist := bgt_tx_history
+lint_top_echo := bgt_echo_canceller
+lint_top_next := bgt_next_canceller
+lint_top_ffe := bgt_ffe
+lint_top_dfe := bgt_dfe_slicer
+lint_top_deskew := bgt_deskew
+lint_top_seq := bgt_phase_input
+lint_top_regs := bgt_apb_regs
+
+# Synthesis
+SYN_WORK := $(BUILD_ABS)/syn
+SYN_CONFIG := $(abspath syn/config.mk)
+SYN_RESULTS := $(SYN_WORK)/results/ihp-sg13g2/$(TOP)/base
+SYN_SLOW_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+
+.PHONY: all lint elab test synth clean
+
+all: lint elab test
+
+# Run one check, log it and count the result
+run_check = if $(2) > $(3) 2>&1; then \
+  echo "PASS  $(1)"; passed=$$((passed + 1)); \
+else \
+  echo "FAIL  $(1) (log $(3))"; sed -n '1,40s/^/      /p' $(3); failed=$$((failed + 1)); \
+fi;
+
+verilator_lint = $(VERILATOR) --lint-only -Wall --top-module $(lint_top_$(1)) \
+  $(LINT_WAIVERS) $(addprefix -F ,$(lint_lists_$(1)))
+slang_lint = $(SLANG) -q -Werror --top $(lint_top_$(1)) $(addprefix -F ,$(lint_lists_$(1)))
+
+lint:
+	@mkdir -p $(BUILD_ABS)/lint
+	@echo "lint: Verilator -Wall and slang on $(words $(LINT_BUILDS)) builds"
+	@passed=0; failed=0; \
+	$(foreach build,$(LINT_BUILDS), \
+	  $(call run_check,verilator $(build) ($(lint_top_$(build))),$(call verilator_lint,$(build)),$(BUILD_ABS)/lint/$(build).verilator.log) \
+	  $(call run_check,slang $(build) ($(lint_top_$(build))),$(call slang_lint,$(build)),$(BUILD_ABS)/lint/$(build).slang.log)) \
+	echo "lint: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+elab:
+	@mkdir -p $(BUILD_ABS)/elab
+	@echo "elab: Yosys read_slang on $(TOP_LIST), top $(TOP)"
+	@rm -f $(BUILD_ABS)/elab/summary.txt
+	@status=0; \
+	BGT_ELAB_LIST=$(abspath $(TOP_LIST)) BGT_ELAB_TOP=$(TOP) \
+	BGT_ELAB_SUMMARY=$(BUILD_ABS)/elab/summary.txt \
+	  $(YOSYS) -q -l $(BUILD_ABS)/elab/yosys.log -c syn/bgt_elab.tcl || status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	  echo "FAIL  yosys exited with status $$status (log $(BUILD_ABS)/elab/yosys.log)"; \
+	fi; \
+	if ! grep -qE '^elab: [0-9]+ passed, 0 failed$$' $(BUILD_ABS)/elab/summary.txt 2>/dev/null; then \
+	  echo "elab: no passing summary"; status=1; \
+	fi; \
+	test $$status -eq 0
+
+test:
+	$(MAKE) -C dv test BUILD_DIR=$(BUILD_ABS)/dv
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: no flow Makefile in $(FLOW_HOME)"; exit 1; }
+	@command -v $(STA) > /dev/null || { echo "synth: $(STA) not on PATH"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	@echo "synth: OpenROAD flow synthesis in $(SYN_WORK)"
+	cd $(SYN_WORK) && env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) synth
+	@echo "synth: slow-corner timing of $(SYN_RESULTS)/1_2_yosys.v"
+	cd $(SYN_WORK) && BGT_NETLIST=$(SYN_RESULTS)/1_2_yosys.v BGT_SDC=$(abspath syn/constraint.sdc) \
+	  BGT_LIBERTY=$(SYN_SLOW_LIB) BGT_TOP=$(TOP) BGT_TIMING_REPORT=$(SYN_WORK)/timing_slow.rpt \
+	  $(STA) -no_init -no_splash -exit $(abspath syn/bgt_timing.tcl)
+
+clean:
+	rm -rf $(BUILD_ABS)
