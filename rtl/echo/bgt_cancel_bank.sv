@@ -1,9 +1,5 @@
 // Canceller coefficient bank
 
-// Guard the module because the echo and NEXT file lists both name this file.
-`ifndef BGT_CANCEL_BANK_SV
-`define BGT_CANCEL_BANK_SV
-
 module bgt_cancel_bank
   import bgt_pkg::*;
 #(
@@ -98,4 +94,3 @@ module bgt_cancel_bank
 
 endmodule
 
-`endif

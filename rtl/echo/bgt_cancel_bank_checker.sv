@@ -1,9 +1,5 @@
 // Canceller coefficient bank checker
 
-// Guard the checker because the echo and NEXT file lists both name this file.
-`ifndef BGT_CANCEL_BANK_CHECKER_SV
-`define BGT_CANCEL_BANK_CHECKER_SV
-
 module bgt_cancel_bank_checker
   import bgt_pkg::*;
 #(
@@ -122,4 +118,3 @@ bind bgt_cancel_bank bgt_cancel_bank_checker #(
     .coef_stored       (coef_stored)
 );
 
-`endif

@@ -1,9 +1,5 @@
 // Canceller filter
 
-// Guard the module because the echo and NEXT file lists both name this file.
-`ifndef BGT_CANCEL_FILTER_SV
-`define BGT_CANCEL_FILTER_SV
-
 module bgt_cancel_filter
   import bgt_pkg::*;
 #(
@@ -134,4 +130,3 @@ module bgt_cancel_filter
 
 endmodule
 
-`endif

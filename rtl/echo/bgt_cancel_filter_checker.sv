@@ -1,9 +1,5 @@
 // Canceller filter checker
 
-// Guard the checker because the echo and NEXT file lists both name this file.
-`ifndef BGT_CANCEL_FILTER_CHECKER_SV
-`define BGT_CANCEL_FILTER_CHECKER_SV
-
 module bgt_cancel_filter_checker
   import bgt_pkg::*;
 #(
@@ -158,4 +154,3 @@ bind bgt_cancel_filter bgt_cancel_filter_checker #(
     .tree_sum_s2     (tree_sum_s2)
 );
 
-`endif

@@ -1,3 +1,1 @@
-bgt_cancel_bank_checker.sv
-bgt_cancel_filter_checker.sv
 bgt_echo_checker.sv

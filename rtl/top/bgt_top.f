@@ -1,5 +1,6 @@
 -F ../common/bgt_common.f
 -F ../txhist/bgt_txhist.f
+-F ../echo/bgt_cancel.f
 -F ../echo/bgt_echo.f
 -F ../next/bgt_next.f
 -F ../ffe/bgt_ffe.f

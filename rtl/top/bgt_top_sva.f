@@ -1,4 +1,5 @@
 -F ../txhist/bgt_txhist_sva.f
+-F ../echo/bgt_cancel_sva.f
 -F ../echo/bgt_echo_sva.f
 -F ../next/bgt_next_sva.f
 -F ../ffe/bgt_ffe_sva.f

@@ -1,0 +1,2 @@
+bgt_cancel_bank.sv
+bgt_cancel_filter.sv

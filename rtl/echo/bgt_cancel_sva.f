@@ -1,0 +1,2 @@
+bgt_cancel_bank_checker.sv
+bgt_cancel_filter_checker.sv
