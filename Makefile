@@ -87,8 +87,38 @@ elab:
 	fi; \
 	test $$status -eq 0
 
+# Test suites: folder and build folder of each
+TEST_SUITES := model unit_dfe top
+test_dir_model := dv/model
+test_dir_unit_dfe := dv/unit/dfe
+test_dir_top := dv
+
+# Run every suite, even after a failure, and add up their closing counts
 test:
-	$(MAKE) -C dv test BUILD_DIR=$(BUILD_ABS)/dv
+	@mkdir -p $(BUILD_ABS)/test
+	@passed=0; failed=0; \
+	for suite in $(TEST_SUITES); do \
+	  case $$suite in \
+	    model) dir=$(test_dir_model) ;; \
+	    unit_dfe) dir=$(test_dir_unit_dfe) ;; \
+	    top) dir=$(test_dir_top) ;; \
+	  esac; \
+	  log=$(BUILD_ABS)/test/$$suite.log; \
+	  echo "test: suite $$suite in $$dir"; \
+	  $(MAKE) --no-print-directory -C $$dir test BUILD_DIR=$(BUILD_ABS)/$$suite 2>&1 | tee $$log; \
+	  status=$${PIPESTATUS[0]}; \
+	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	  if [ -z "$$counts" ]; then \
+	    echo "test: suite $$suite printed no closing count, counted as one failure"; \
+	    failed=$$((failed + 1)); continue; \
+	  fi; \
+	  suite_passed=$$(echo "$$counts" | awk '{print $$1}'); \
+	  suite_failed=$$(echo "$$counts" | awk '{print $$3}'); \
+	  if [ $$status -ne 0 ] && [ $$suite_failed -eq 0 ]; then suite_failed=1; fi; \
+	  passed=$$((passed + suite_passed)); failed=$$((failed + suite_failed)); \
+	done; \
+	echo "test: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }

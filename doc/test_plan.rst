@@ -19,7 +19,8 @@ are generated with NumPy and SciPy in the build folder when the tests run.
 Top-level tests
 ---------------
 
-``make test`` runs the short versions below. ``make -C dv long`` runs the same
+``make test`` runs the reference-model smoke test, the DFE unit testbench and
+the short versions of the top-level tests below. ``make -C dv long`` runs the same
 list with long traffic.
 
 .. list-table:: Top-level tests
@@ -60,6 +61,9 @@ list with long traffic.
    * - ``coef_access``
      - load and read back every coefficient of every unit of every pair,
        clamping of out-of-range loads
+   * - ``counter_timing``
+     - counters and STATUS read and cleared in heavy event traffic, exact
+       counting cycle and the clear rule
    * - ``apb_rules``
      - PSLVERR cases, PSTRB, wait states while BUSY, back-to-back transfers
    * - ``reset_traffic``

@@ -12,7 +12,8 @@ LOG := $(BUILD_ABS)/$(TOP).log
 WAIVERS := $(REPO)/rtl/bgt_lint.vlt $(REPO)/dv/model/bgt_model_lint.vlt
 SOURCES := $(REPO)/rtl/common/bgt_pkg.sv +incdir+$(REPO)/dv/model \
   $(REPO)/dv/model/bgt_model_pkg.sv $(REPO)/dv/model/bgt_model_smoke.sv
-DEPENDS := $(wildcard $(REPO)/rtl/common/bgt_pkg.sv $(REPO)/dv/model/*.sv $(REPO)/dv/model/*.svh)
+DEPENDS := $(wildcard $(REPO)/rtl/common/bgt_pkg.sv $(REPO)/dv/model/*.sv $(REPO)/dv/model/*.svh \
+  $(REPO)/dv/model/*.vlt)
 
 .PHONY: test lint clean
 

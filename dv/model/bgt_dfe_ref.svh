@@ -5,13 +5,13 @@ class bgt_dfe_ref;
   localparam int RING = 64;
 
   // Symbol streams, indexed by symbol mod RING
-  longint early_sum[RING];
+  longint early_sum [RING];
   longint cancel_sum[RING];
   int     soft_value[RING];
-  int     decision[RING];
-  int     error[RING];
-  int     residual[RING];
-  bit     saturated[RING];
+  int     decision  [RING];
+  int     error     [RING];
+  int     residual  [RING];
+  bit     saturated [RING];
 
   function new();
     reset();
@@ -63,7 +63,7 @@ class bgt_dfe_ref;
       for (int k = 4; k <= DFE_TAPS; k++) partial -= longint'(taps[k]) * decision_at(symbol - k);
       if (lane == 0) partial -= longint'(taps[3]) * decision_at(symbol - 3);
       cancel_sum[slot(symbol)] = base;
-      early_sum[slot(symbol)] = partial;
+      early_sum[slot(symbol)]  = partial;
     end
   endfunction
 

@@ -8,6 +8,3 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/model/bgt_ref_model.svh" -match "Signal i
 
 // The model needs only part of the shared package
 lint_off -rule UNUSEDPARAM -file "*rtl/common/bgt_pkg.sv"
-
-// Unit testbench index arguments, as in the model
-lint_off -rule UNUSEDSIGNAL -file "*dv/unit/*" -match "Bits of function variable are not used*"

@@ -65,19 +65,19 @@ package bgt_model_pkg;
     case (unit)
       COEF_UNIT_ECHO, COEF_UNIT_NEXT: begin
         high = longint'(CANCEL_COEF_MAX);
-        low = -high;
+        low  = -high;
       end
       COEF_UNIT_FFE: begin
         high = longint'(FFE_COEF_MAX);
-        low = -high;
+        low  = -high;
       end
       COEF_UNIT_DFE: begin
         high = longint'(DFE_COEF_MAX);
-        low = -high;
+        low  = -high;
       end
       default: begin
         high = longint'(GAIN_COEF_MAX);
-        low = 0;
+        low  = 0;
       end
     endcase
   endfunction

@@ -23,48 +23,54 @@ class bgt_ref_model;
 
   localparam int RING = 256;
 
-  // Configuration and coefficients held in the current cycle
-  int cycle;
-  int shaper_main;
-  int shaper_post;
-  int slicer_mode;
-  int echo_shift[NUM_PAIRS];
-  int next_shift[NUM_PAIRS];
-  int deskew[NUM_PAIRS];
-  int phase_held;
-  int role_held;
-  int echo_coef[NUM_PAIRS][EC_TAPS];
-  int next_coef[NUM_PAIRS][NEXT_FILTERS][NEXT_TAPS];
-  int ffe_coef[NUM_PAIRS][FFE_TAPS];
-  int gain_coef[NUM_PAIRS];
-  int dfe_coef[NUM_PAIRS][DFE_TAPS];
+  // Cycles, after the port cycle of an event, at whose end it is counted
+  localparam int ILLEGAL_TX_COUNT_CYCLE = 1;
+  localparam int FFE_SAT_COUNT_CYCLE = 7;
+  localparam int SUM_SAT_COUNT_CYCLE = 9;
+  localparam int ILLEGAL_PHASE_COUNT_CYCLE = 1;
 
-  bgt_change_t changes[$];
+  // Configuration and coefficients held in the current cycle
+  int               cycle;
+  int               shaper_main;
+  int               shaper_post;
+  int               slicer_mode;
+  int               echo_shift          [NUM_PAIRS];
+  int               next_shift          [NUM_PAIRS];
+  int               deskew              [NUM_PAIRS];
+  int               phase_held;
+  int               role_held;
+  int               echo_coef           [NUM_PAIRS] [     EC_TAPS];
+  int               next_coef           [NUM_PAIRS] [NEXT_FILTERS] [NEXT_TAPS];
+  int               ffe_coef            [NUM_PAIRS] [    FFE_TAPS];
+  int               gain_coef           [NUM_PAIRS];
+  int               dfe_coef            [NUM_PAIRS] [    DFE_TAPS];
+
+  bgt_change_t      changes             [        $];
 
   // Symbol streams, indexed by symbol mod RING
-  int     adc[NUM_PAIRS][RING];
-  int     code[NUM_PAIRS][RING];
-  int     dac[NUM_PAIRS][RING];
-  longint ffe_sum[NUM_PAIRS][RING];
-  int     ffe_out[NUM_PAIRS][RING];
-  longint echo_sum[NUM_PAIRS][RING];
-  longint next_sum[NUM_PAIRS][RING];
-  longint echo_est[NUM_PAIRS][RING];
-  longint next_est[NUM_PAIRS][RING];
-  bgt_dfe_ref dfe[NUM_PAIRS];
+  int               adc                 [NUM_PAIRS] [        RING];
+  int               code                [NUM_PAIRS] [        RING];
+  int               dac                 [NUM_PAIRS] [        RING];
+  longint           ffe_sum             [NUM_PAIRS] [        RING];
+  int               ffe_out             [NUM_PAIRS] [        RING];
+  longint           echo_sum            [NUM_PAIRS] [        RING];
+  longint           next_sum            [NUM_PAIRS] [        RING];
+  longint           echo_est            [NUM_PAIRS] [        RING];
+  longint           next_est            [NUM_PAIRS] [        RING];
+  bgt_dfe_ref       dfe                 [NUM_PAIRS];
 
   // Port values of the next cycle
-  int dac_port[NUM_PAIRS][LANES];
-  int soft_port[NUM_PAIRS][LANES];
-  int dec_port[NUM_PAIRS][LANES];
-  int symbol_port[NUM_PAIRS][LANES];
-  bit valid_port;
+  int               dac_port            [NUM_PAIRS] [       LANES];
+  int               soft_port           [NUM_PAIRS] [       LANES];
+  int               dec_port            [NUM_PAIRS] [       LANES];
+  int               symbol_port         [NUM_PAIRS] [       LANES];
+  bit               valid_port;
 
   // Statistics
   bgt_event_counter illegal_phase_count;
-  bgt_event_counter illegal_tx_count[NUM_PAIRS];
-  bgt_event_counter ffe_sat_count[NUM_PAIRS];
-  bgt_event_counter sum_sat_count[NUM_PAIRS];
+  bgt_event_counter illegal_tx_count    [NUM_PAIRS];
+  bgt_event_counter ffe_sat_count       [NUM_PAIRS];
+  bgt_event_counter sum_sat_count       [NUM_PAIRS];
 
   function new();
     illegal_phase_count = new();
@@ -256,10 +262,9 @@ class bgt_ref_model;
     endcase
   endfunction
 
-  // Range a counter read in read_cycle may return
-  function void counter_bounds(bgt_count_kind_e kind, int pair, int read_cycle,
-                               output int unsigned low, output int unsigned high);
-    counter(kind, pair).bounds(read_cycle, low, high);
+  // Value of a counter read that completes in read_cycle
+  function int unsigned counter_value(bgt_count_kind_e kind, int pair, int read_cycle);
+    return counter(kind, pair).value(read_cycle);
   endfunction
 
   // Events since reset, clears ignored
@@ -308,22 +313,23 @@ class bgt_ref_model;
   function bit training_set();
     case (slicer_mode)
       int'(SLICER_TRAINING): return 1;
-      int'(SLICER_PAM5):     return 0;
+      int'(SLICER_PAM5): return 0;
       default: return phase_held == int'(PHASE_SILENT) || phase_held == int'(PHASE_TRAINING);
     endcase
   endfunction
 
   function void dfe_taps(int pair, output int taps[DFE_TAPS+1]);
     taps[0] = 0;
-    for (int k = 1; k <= DFE_TAPS; k++) taps[k] = int'(rnd(longint'(dfe_coef[pair][k-1]), DFE_DROP));
+    for (int k = 1; k <= DFE_TAPS; k++)
+    taps[k] = int'(rnd(longint'(dfe_coef[pair][k-1]), DFE_DROP));
   endfunction
 
   // Cycle n+1: shaper
   function void shape(int pair, int n);
     for (int lane = 0; lane < LANES; lane++) begin
       int symbol = 2 * n + lane;
-      dac[pair][slot(symbol)] = shaper_main * tx_code(pair, symbol)
-                              + shaper_post * tx_code(pair, symbol - 1);
+      dac[pair][slot(symbol)] = shaper_main * tx_code(pair, symbol) +
+          shaper_post * tx_code(pair, symbol - 1);
     end
   endfunction
 
@@ -333,7 +339,8 @@ class bgt_ref_model;
       int     symbol = 2 * n + lane;
       longint sum = 0;
       for (int k = 0; k < FFE_TAPS; k++) begin
-        sum += rnd(longint'(ffe_coef[pair][k]), FFE_DROP) * adc_sample(pair, symbol + FFE_CURSOR - k);
+        sum += rnd(longint'(ffe_coef[pair][k]), FFE_DROP) *
+            adc_sample(pair, symbol + FFE_CURSOR - k);
       end
       ffe_sum[pair][slot(symbol)] = sum;
     end
@@ -347,7 +354,7 @@ class bgt_ref_model;
       longint unbounded = rnd(ffe_sum[pair][slot(symbol)] * gain, GAIN_ROUND_SHIFT);
       longint value = sat(unbounded, FFE_OUT_W);
       ffe_out[pair][slot(symbol)] = int'(value);
-      if (value != unbounded) ffe_sat_count[pair].add(n + 7);
+      if (value != unbounded) ffe_sat_count[pair].add(n + FFE_SAT_COUNT_CYCLE);
     end
   endfunction
 
@@ -364,7 +371,8 @@ class bgt_ref_model;
       for (int filter = 0; filter < NEXT_FILTERS; filter++) begin
         int source = (pair + 1 + filter) % NUM_PAIRS;
         for (int k = 0; k < NEXT_TAPS; k++) begin
-          next += rnd(longint'(next_coef[pair][filter][k]), CANCEL_DROP) * tx_code(source, newest - k);
+          next += rnd(longint'(next_coef[pair][filter][k]), CANCEL_DROP) *
+              tx_code(source, newest - k);
         end
       end
       echo_sum[pair][slot(symbol)] = echo;
@@ -384,12 +392,12 @@ class bgt_ref_model;
   // Cycle n+7: DFE taps read early
   function void dfe_early(int pair, int n);
     int     taps[DFE_TAPS+1];
-    longint ffe[2];
-    longint echo[2];
-    longint next[2];
+    longint ffe [         2];
+    longint echo[         2];
+    longint next[         2];
     dfe_taps(pair, taps);
     for (int lane = 0; lane < LANES; lane++) begin
-      ffe[lane] = longint'(ffe_output(pair, 2 * n + lane));
+      ffe[lane]  = longint'(ffe_output(pair, 2 * n + lane));
       echo[lane] = echo_estimate(pair, 2 * n + lane);
       next[lane] = next_estimate(pair, 2 * n + lane);
     end
@@ -402,7 +410,7 @@ class bgt_ref_model;
     dfe_taps(pair, taps);
     dfe[pair].close(n, taps, training);
     for (int lane = 0; lane < LANES; lane++) begin
-      if (dfe[pair].saturated_at(2 * n + lane)) sum_sat_count[pair].add(n + 9);
+      if (dfe[pair].saturated_at(2 * n + lane)) sum_sat_count[pair].add(n + SUM_SAT_COUNT_CYCLE);
     end
   endfunction
 
@@ -419,7 +427,7 @@ class bgt_ref_model;
         adc[pair][slot(symbol)] = adc_in[pair][lane];
         if (code_illegal(tx_in[pair][lane])) begin
           code[pair][slot(symbol)] = 0;
-          illegal_tx_count[pair].add(cycle);
+          illegal_tx_count[pair].add(cycle + ILLEGAL_TX_COUNT_CYCLE);
         end else begin
           code[pair][slot(symbol)] = tx_in[pair][lane];
         end
@@ -428,13 +436,13 @@ class bgt_ref_model;
 
     // Run each stage on the symbol pair that reads its values now
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      if (cycle >= 1) shape(pair, cycle - 1);
-      if (cycle >= 3) ffe_filter(pair, cycle - 3);
-      if (cycle >= 4) cancel_filter(pair, cycle - 4);
-      if (cycle >= 5) ffe_gain(pair, cycle - 5);
-      if (cycle >= 6) cancel_scale(pair, cycle - 6);
-      if (cycle >= 7) dfe_early(pair, cycle - 7);
-      if (cycle >= 8) dfe_close(pair, cycle - 8, training);
+      if (cycle >= SHAPER_READ_CYCLE) shape(pair, cycle - SHAPER_READ_CYCLE);
+      if (cycle >= FFE_TAP_READ_CYCLE) ffe_filter(pair, cycle - FFE_TAP_READ_CYCLE);
+      if (cycle >= CANCEL_TAP_READ_CYCLE) cancel_filter(pair, cycle - CANCEL_TAP_READ_CYCLE);
+      if (cycle >= GAIN_READ_CYCLE) ffe_gain(pair, cycle - GAIN_READ_CYCLE);
+      if (cycle >= CANCEL_SHIFT_READ_CYCLE) cancel_scale(pair, cycle - CANCEL_SHIFT_READ_CYCLE);
+      if (cycle >= DFE_EARLY_READ_CYCLE) dfe_early(pair, cycle - DFE_EARLY_READ_CYCLE);
+      if (cycle >= DFE_LOOP_READ_CYCLE) dfe_close(pair, cycle - DFE_LOOP_READ_CYCLE, training);
     end
 
     // Register the port outputs of the next cycle
@@ -450,10 +458,11 @@ class bgt_ref_model;
     valid_port = cycle + 1 >= RX_LATENCY;
 
     // Hold the phase and role
-    if (phase_code > int'(PHASE_DATA)) illegal_phase_count.add(cycle);
+    if (phase_code > int'(PHASE_DATA)) illegal_phase_count.add(cycle + ILLEGAL_PHASE_COUNT_CYCLE);
     if (phase_held == int'(PHASE_IDLE)) role_held = int'(role);
     if (phase_code <= int'(PHASE_DATA)) phase_held = phase_code;
 
+    // Fold the events counted by the end of this cycle
     illegal_phase_count.settle(cycle);
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       illegal_tx_count[pair].settle(cycle);

@@ -139,7 +139,8 @@ class bgt_scoreboard;
   function void fail(string text);
     errors++;
     if (errors <= PRINT_LIMIT) $display("%s: ERROR %s: %s", instance_name, when(), text);
-    if (errors == PRINT_LIMIT) $display("%s: error limit reached, further errors are only counted", instance_name);
+    if (errors == PRINT_LIMIT)
+      $display("%s: error limit reached, further errors are only counted", instance_name);
   endfunction
 
   function void check_bit(string what, bit expected, bit seen);
@@ -166,7 +167,7 @@ class bgt_scoreboard;
   endfunction
 
   // One clock cycle of port values
-  function void sample(bgt_port_sample_t s);
+  function void sample (bgt_port_sample_t s);
     sample_index++;
 
     // Follow the reset and its two-edge release
@@ -200,7 +201,7 @@ class bgt_scoreboard;
     // Complete a coefficient read
     if (rdata_pending && cycle >= rdata_cycle) begin
       coef_rdata_reg = rdata_value;
-      rdata_pending = 0;
+      rdata_pending  = 0;
     end
 
     check_outputs(s);
@@ -209,8 +210,8 @@ class bgt_scoreboard;
 
     // Capture the read value as held in C1
     if (command_active && command_read && cycle == command_cycle + 1) begin
-      rdata_value = unsigned'(reference.coef_value(command_unit, command_pair, command_filter,
-                                                   command_tap));
+      rdata_value =
+          unsigned'(reference.coef_value(command_unit, command_pair, command_filter, command_tap));
       rdata_pending = 1;
       rdata_cycle = command_cycle + 3;
     end
@@ -234,7 +235,8 @@ class bgt_scoreboard;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         check_int($sformatf("pair %0d lane %0d: dsp_dac_word", pair, lane), 0, s.dac[pair][lane]);
-        check_int($sformatf("pair %0d lane %0d: dsp_dec_soft", pair, lane), 0, s.soft_symbol[pair][lane]);
+        check_int($sformatf("pair %0d lane %0d: dsp_dec_soft", pair, lane), 0,
+                  s.soft_symbol[pair][lane]);
         check_int($sformatf("pair %0d lane %0d: dsp_dec_symbol", pair, lane), 0, s.dec[pair][lane]);
       end
     end
@@ -265,13 +267,14 @@ class bgt_scoreboard;
   endfunction
 
   function void check_apb(bgt_port_sample_t s);
-    int offset = s.paddr & 'hFFC;
-    bit held;
+    int    offset = s.paddr & 'hFFC;
+    string direction = "read";
+    bit    held;
     if (!(s.psel && s.penable)) return;
+    if (s.pwrite) direction = "write";
     held = busy() && ((offset == ADDR_COEF_RDATA && !s.pwrite) ||
                       (offset == ADDR_COEF_CMD && s.pwrite));
-    check_bit($sformatf("pready, %s of 0x%03h", s.pwrite ? "write" : "read", offset), !held,
-              s.pready);
+    check_bit($sformatf("pready, %s of 0x%03h", direction, offset), !held, s.pready);
     if (!s.pready) return;
     if (s.pwrite) write_transfer(s, offset);
     else read_transfer(s, offset);
@@ -328,34 +331,38 @@ class bgt_scoreboard;
     end
     check_bit({what, " pslverr"}, 0, s.pslverr);
     if (counter_at(offset, kind, pair)) begin
-      int unsigned low;
-      int unsigned high;
-      reference.counter_bounds(kind, pair, cycle, low, high);
-      note(2, $sformatf("%s counter %0d, expected %0d to %0d", what, s.prdata, low, high));
-      checks++;
-      if (s.prdata < low || s.prdata > high) begin
-        fail($sformatf("%s counter expected %0d to %0d, seen %0d", what, low, high, s.prdata));
-      end
+      int unsigned expected = reference.counter_value(kind, pair, cycle);
+      note(2, $sformatf("%s counter %0d", what, s.prdata));
+      check_int({what, " counter"}, int'(expected), int'(s.prdata));
       return;
     end
     note(2, $sformatf("%s data 0x%08h", what, s.prdata));
     check_hex({what, " prdata"}, register_value(offset), s.prdata);
   endfunction
 
+  function bit read_only(int offset);
+    return offset == ADDR_ID || offset == ADDR_STATUS || offset == ADDR_COEF_RDATA;
+  endfunction
+
+  function bit coef_addr_valid();
+    return coef_address_valid((coef_addr_reg >> 16) & 7, (coef_addr_reg >> 8) & 3,
+                              coef_addr_reg & 'h7F);
+  endfunction
+
   function void write_transfer(bgt_port_sample_t s, int offset);
-    int unsigned data = s.pwdata;
-    string       what = $sformatf("write 0x%03h", offset);
-    bit          command = offset == ADDR_COEF_CMD &&
-                           (data[1:0] == COEF_CMD_READ || data[1:0] == COEF_CMD_LOAD);
-    bit          refused = !in_map(offset) || offset == ADDR_ID || offset == ADDR_STATUS ||
-                           offset == ADDR_COEF_RDATA || (s.pstrb & 'hF) != 'hF ||
-                           (command && !coef_address_valid((coef_addr_reg >> 16) & 7,
-                                                           (coef_addr_reg >> 8) & 3,
-                                                           coef_addr_reg & 'h7F));
+    int unsigned     data = s.pwdata;
+    string           what = $sformatf("write 0x%03h", offset);
+    string           outcome = "";
+    bit              command;
+    bit              refused;
     bgt_count_kind_e kind;
     int              pair;
-    note(2, $sformatf("%s data 0x%08h strobes 0x%0h%s", what, data, s.pstrb,
-                      refused ? " refused" : ""));
+
+    command = offset == ADDR_COEF_CMD && (data[1:0] == COEF_CMD_READ || data[1:0] == COEF_CMD_LOAD);
+    refused = !in_map(offset) || read_only(offset) || (s.pstrb & 'hF) != 'hF ||
+        (command && !coef_addr_valid());
+    if (refused) outcome = " refused";
+    note(2, $sformatf("%s data 0x%08h strobes 0x%0h%s", what, data, s.pstrb, outcome));
     check_bit({what, " pslverr"}, refused, s.pslverr);
     check_hex({what, " prdata"}, 0, s.prdata);
     if (refused) return;
@@ -400,6 +407,8 @@ class bgt_scoreboard;
   endfunction
 
   function void start_command(bit read);
+    string kind = "read";
+    string detail = "";
     command_active = 1;
     command_cycle = cycle;
     command_read = read;
@@ -407,9 +416,17 @@ class bgt_scoreboard;
     command_filter = (coef_addr_reg >> 8) & 3;
     command_pair = (coef_addr_reg >> 12) & 3;
     command_tap = coef_addr_reg & 'h7F;
-    note(1, $sformatf("coefficient %s unit %0d pair %0d filter %0d tap %0d%s",
-                      read ? "read" : "load", command_unit, command_pair, command_filter,
-                      command_tap, read ? "" : $sformatf(" data %0d", coef_word(coef_wdata_reg))));
+    if (!read) kind = "load";
+    if (!read) detail = $sformatf(" data %0d", coef_word(coef_wdata_reg));
+    note(1, $sformatf(
+         "coefficient %s unit %0d pair %0d filter %0d tap %0d%s",
+         kind,
+         command_unit,
+         command_pair,
+         command_filter,
+         command_tap,
+         detail
+         ));
     if (!read) begin
       reference.load_coef(cycle + 2, command_unit, command_pair, command_filter, command_tap,
                           coef_word(coef_wdata_reg));

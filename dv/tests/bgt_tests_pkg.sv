@@ -776,6 +776,38 @@ package bgt_tests_pkg;
     report_alignment(env);
   endtask
 
+  // Counters and STATUS read and cleared in heavy event traffic
+  task automatic test_counter_timing(bgt_tb_env env);
+    int unsigned value;
+    int addresses[$];
+    env.adc_mode = ADC_RANDOM;
+    env.adc_random_span = 512;
+    env.tx_mode = TX_PAM5;
+    env.tx_illegal_rate = 0.15;
+    env.phase_illegal_rate = 0.2;
+    env.reset_dut(6);
+    for (int tap = 2; tap <= 6; tap++) env.load_coef(2, 3, 0, tap, 32'h0007_FFDF);
+    env.load_coef(4, 3, 0, 0, 32'h000F_FFF7);
+    env.load_coef(4, 2, 0, 0, 294912);
+    env.load_coef(4, 0, 0, 0, 6 * 65536);
+    addresses.push_back(REG_CNT_ILLEGAL_PHASE);
+    addresses.push_back(REG_STATUS);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      addresses.push_back(REG_CNT_ILLEGAL_TX + 4 * pair);
+      addresses.push_back(REG_CNT_FFE_SAT + 4 * pair);
+      addresses.push_back(REG_CNT_SUM_SAT + 4 * pair);
+    end
+    for (int step = 0; step < 3000; step++) begin
+      int address = addresses[env.rng.range(0, addresses.size() - 1)];
+      if (env.rng.range(0, 9) == 0) env.ctl_phase = env.rng.range(0, 3);
+      if (env.rng.range(0, 4) == 0 && address != REG_STATUS) env.write_reg(address, env.rng.range(0, 1000));
+      else env.read_reg(address, value);
+      env.cycles(env.rng.range(0, 2));
+    end
+    env.tx_illegal_rate = 0.0;
+    env.phase_illegal_rate = 0.0;
+  endtask
+
   task automatic run_test(bgt_tb_env env, string name);
     env.cycles(1);
     case (name)
@@ -795,6 +827,7 @@ package bgt_tests_pkg;
       "training_symbols": test_training(env);
       "illegal_codes": test_illegal(env);
       "coef_access": test_coef_access(env);
+      "counter_timing": test_counter_timing(env);
       "apb_rules": test_apb_rules(env);
       "reset_traffic": test_reset_traffic(env);
       default: env.fail($sformatf("unknown test %s", name));

@@ -10,13 +10,15 @@ TOP := bgt_dfe_tb
 BINARY := $(BUILD_ABS)/$(TOP)
 LOG := $(BUILD_ABS)/$(TOP).log
 
-WAIVERS := $(REPO)/rtl/bgt_lint.vlt $(REPO)/dv/model/bgt_model_lint.vlt
+WAIVERS := $(REPO)/rtl/bgt_lint.vlt $(REPO)/dv/model/bgt_model_lint.vlt \
+  $(REPO)/dv/unit/dfe/bgt_dfe_tb_lint.vlt
 SOURCES := $(REPO)/rtl/common/bgt_pkg.sv \
   +incdir+$(REPO)/dv/model $(REPO)/dv/model/bgt_model_pkg.sv \
   -F $(REPO)/rtl/dfe/bgt_dfe.f -F $(REPO)/rtl/dfe/bgt_dfe_sva.f \
   $(REPO)/dv/unit/dfe/bgt_dfe_tb.sv
 DEPENDS := $(wildcard $(REPO)/rtl/common/bgt_pkg.sv $(REPO)/rtl/dfe/*.sv $(REPO)/rtl/dfe/*.f \
-  $(REPO)/dv/model/*.sv $(REPO)/dv/model/*.svh $(REPO)/dv/unit/dfe/*.sv)
+  $(REPO)/dv/model/*.sv $(REPO)/dv/model/*.svh $(REPO)/dv/model/*.vlt $(REPO)/dv/unit/dfe/*.sv \
+  $(REPO)/dv/unit/dfe/*.vlt)
 
 # Random initial state at build and run, assertions on
 BUILD_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \

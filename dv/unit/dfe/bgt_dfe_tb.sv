@@ -40,19 +40,19 @@ module bgt_dfe_tb;
   } stimulus_t;
 
   // DUT
-  logic                                clk;
-  logic                                rst_n = 0;
-  ffe_out_t       [LANES-1:0]          ffe_dfe_out = '0;
-  ec_estimate_t   [LANES-1:0]          ec_dfe_estimate = '0;
-  next_estimate_t [LANES-1:0]          nx_dfe_estimate = '0;
-  logic                                reg_dfe_training = 0;
-  coef_req_t                           reg_dfe_coef_req = '0;
-  logic           [COEF_DATA_W-1:0]    dfe_reg_coef_rdata;
-  soft_symbol_t   [LANES-1:0]          dfe_dsk_soft;
-  pam_code_t      [LANES-1:0]          dfe_dsk_decision;
-  slicer_error_t  [LANES-1:0]          dfe_lms_error;
-  soft_symbol_t   [LANES-1:0]          dfe_lms_residual;
-  logic           [LANES-1:0]          dfe_reg_sat;
+  logic                             clk;
+  logic                             rst_n = 0;
+  ffe_out_t       [      LANES-1:0] ffe_dfe_out = '0;
+  ec_estimate_t   [      LANES-1:0] ec_dfe_estimate = '0;
+  next_estimate_t [      LANES-1:0] nx_dfe_estimate = '0;
+  logic                             reg_dfe_training = 0;
+  coef_req_t                        reg_dfe_coef_req = '0;
+  logic           [COEF_DATA_W-1:0] dfe_reg_coef_rdata;
+  soft_symbol_t   [      LANES-1:0] dfe_dsk_soft;
+  pam_code_t      [      LANES-1:0] dfe_dsk_decision;
+  slicer_error_t  [      LANES-1:0] dfe_lms_error;
+  soft_symbol_t   [      LANES-1:0] dfe_lms_residual;
+  logic           [      LANES-1:0] dfe_reg_sat;
 
   bgt_dfe_slicer #(
       .TAPS(DFE_TAPS)
@@ -79,40 +79,40 @@ module bgt_dfe_tb;
 
   // Reference state
   bgt_dfe_ref reference = new();
-  int         stored[DFE_TAPS];
+  int         stored            [         DFE_TAPS];
   int         cycle;
   int         last_request;
-  coef_req_t  requests[$];
+  coef_req_t  requests          [                $];
   stimulus_t  stimulus;
 
   // Inputs of the current cycle
-  int         ffe_in[2];
-  longint     echo_in[2];
-  longint     next_in[2];
+  int         ffe_in            [                2];
+  longint     echo_in           [                2];
+  longint     next_in           [                2];
   bit         training_in;
   coef_req_t  request_in;
 
   // Outputs expected in the current cycle
-  int         expected_soft[2];
-  int         expected_decision[2];
-  int         expected_error[2];
-  int         expected_residual[2];
-  bit         expected_sat[2];
+  int         expected_soft     [                2];
+  int         expected_decision [                2];
+  int         expected_error    [                2];
+  int         expected_residual [                2];
+  bit         expected_sat      [                2];
   int         expected_rdata;
 
   // Inputs of recent symbols, for error reports
-  int         ffe_history[bgt_dfe_ref::RING];
-  longint     echo_history[bgt_dfe_ref::RING];
-  longint     next_history[bgt_dfe_ref::RING];
-  bit         training_history[bgt_dfe_ref::RING];
-  int         tap_history[DFE_TAPS+1];
+  int         ffe_history       [bgt_dfe_ref::RING];
+  longint     echo_history      [bgt_dfe_ref::RING];
+  longint     next_history      [bgt_dfe_ref::RING];
+  bit         training_history  [bgt_dfe_ref::RING];
+  int         tap_history       [       DFE_TAPS+1];
 
   // Sent levels, for interference that the loaded taps cancel
-  int         sent_level[bgt_dfe_ref::RING];
+  int         sent_level        [bgt_dfe_ref::RING];
 
   // Coverage of the current test
-  int         level_count[2][5];
-  int         rail_count[2];
+  int         level_count       [                2] [5];
+  int         rail_count        [                2];
   int         tie_count;
   int         load_count;
   int         read_count;
@@ -167,8 +167,9 @@ module bgt_dfe_tb;
   function automatic void count_symbol(int lane);
     int value = expected_soft[lane];
     level_count[training_in][expected_decision[lane]+2]++;
-    if (expected_sat[lane]) rail_count[value > 0]++;
-    if (!training_in && (value == 128 || value == 384 || value == -128 || value == -384)) tie_count++;
+    if (expected_sat[lane]) rail_count[value>0]++;
+    if (!training_in && (value == 128 || value == 384 || value == -128 || value == -384))
+      tie_count++;
     if (training_in && (value == 256 || value == -256)) tie_count++;
   endfunction
 
@@ -198,7 +199,7 @@ module bgt_dfe_tb;
 
   function automatic void model_cycle();
     int     taps[DFE_TAPS+1];
-    longint ffe[2];
+    longint ffe [         2];
 
     // Taps held in this cycle serve both stages
     used_taps(taps);
@@ -210,8 +211,8 @@ module bgt_dfe_tb;
       next_history[index] = next_in[lane];
     end
     if (cycle >= 1) begin
-      training_history[reference.slot(2 * cycle - 2)] = training_in;
-      training_history[reference.slot(2 * cycle - 1)] = training_in;
+      training_history[reference.slot(2*cycle-2)] = training_in;
+      training_history[reference.slot(2*cycle-1)] = training_in;
     end
     tap_history = taps;
     reference.early(cycle, ffe, echo_in, next_in, taps);
@@ -262,11 +263,9 @@ module bgt_dfe_tb;
       compare("dfe_lms_error", lane, rst_n ? expected_error[lane] : 0, int'(dfe_lms_error[lane]));
       compare("dfe_lms_residual", lane, rst_n ? expected_residual[lane] : 0,
               int'(dfe_lms_residual[lane]));
-      compare("dfe_reg_sat", lane, rst_n ? int'(expected_sat[lane]) : 0,
-              int'(dfe_reg_sat[lane]));
+      compare("dfe_reg_sat", lane, rst_n ? int'(expected_sat[lane]) : 0, int'(dfe_reg_sat[lane]));
     end
-    compare("dfe_reg_coef_rdata", 0, rst_n ? expected_rdata : 0,
-            int'(signed'(dfe_reg_coef_rdata)));
+    compare("dfe_reg_coef_rdata", 0, rst_n ? expected_rdata : 0, int'(signed'(dfe_reg_coef_rdata)));
   endfunction
 
   // Stimulus of one cycle
@@ -277,11 +276,11 @@ module bgt_dfe_tb;
 
   // Trailing interference of the sent levels through the stored taps
   function automatic int interference(int symbol);
-    int     taps[DFE_TAPS+1];
+    int     taps    [DFE_TAPS+1];
     longint sum = 0;
     used_taps(taps);
     for (int k = 1; k <= DFE_TAPS; k++) begin
-      if (symbol - k >= 0) sum += longint'(taps[k]) * sent_level[reference.slot(symbol - k)];
+      if (symbol - k >= 0) sum += longint'(taps[k]) * sent_level[reference.slot(symbol-k)];
     end
     return int'(rnd(sum, SUM_EXTRA_FRAC));
   endfunction
@@ -304,8 +303,8 @@ module bgt_dfe_tb;
       case (stimulus.level_style)
         LEVEL_RANDOM, LEVEL_FIXED: begin
           int symbol = 2 * cycle + lane;
-          level = stimulus.level_style == LEVEL_FIXED ? stimulus.fixed_level
-                                                      : symbol_level(training_in);
+          level = stimulus.level_style == LEVEL_FIXED ? stimulus.fixed_level :
+              symbol_level(training_in);
           sent_level[reference.slot(symbol)] = level;
           ffe_in[lane] = SOFT_LEVEL * level + random_range(-stimulus.noise, stimulus.noise);
           if (stimulus.isi) begin
@@ -314,18 +313,19 @@ module bgt_dfe_tb;
           end
         end
         LEVEL_FULL: begin
-          ffe_in[lane] = int'(random_signed(FFE_OUT_W));
+          ffe_in[lane]  = int'(random_signed(FFE_OUT_W));
           echo_in[lane] = random_signed(EC_EST_W);
           next_in[lane] = random_signed(NEXT_EST_W);
         end
         LEVEL_RAIL: begin
-          sign = stimulus.rail_sign != 0 ? stimulus.rail_sign : ($urandom_range(1, 0) == 1 ? 1 : -1);
+          sign = stimulus.rail_sign != 0 ?
+              stimulus.rail_sign : ($urandom_range(1, 0) == 1 ? 1 : -1);
           ffe_in[lane] = sign > 0 ? FFE_MAX : -FFE_MAX - 1;
           echo_in[lane] = sign > 0 ? -longint'(ECHO_MAX) - 1 : longint'(ECHO_MAX);
           next_in[lane] = sign > 0 ? -longint'(NEXT_MAX) - 1 : longint'(NEXT_MAX);
         end
         default: begin
-          ffe_in[lane] = threshold[$urandom_range(7, 0)] + random_range(-1, 1);
+          ffe_in[lane]  = threshold[$urandom_range(7, 0)] + random_range(-1, 1);
           echo_in[lane] = longint'(random_range(-7, 7));
           next_in[lane] = 0;
         end
@@ -340,7 +340,7 @@ module bgt_dfe_tb;
     make_stimulus();
     request_in = '0;
     if (requests.size() > 0 && cycle - last_request >= COEF_GAP && (rst_n || release_reset)) begin
-      request_in = requests.pop_front();
+      request_in   = requests.pop_front();
       last_request = cycle;
     end
 
@@ -386,7 +386,7 @@ module bgt_dfe_tb;
     request.load = !read;
     request.unit = COEF_UNIT_DFE;
     request.pair = PAIR_IDX_W'($urandom_range(3, 0));
-    request.tap = COEF_TAP_W'(tap);
+    request.tap  = COEF_TAP_W'(tap);
     request.data = COEF_DATA_W'(data);
     return request;
   endfunction
@@ -429,7 +429,7 @@ module bgt_dfe_tb;
 
   // Test framing
   task automatic begin_test(string name, int seed);
-    test_name = name;
+    test_name   = name;
     test_errors = 0;
     test_checks = 0;
     void'($urandom(seed));
@@ -440,10 +440,11 @@ module bgt_dfe_tb;
   endtask
 
   task automatic end_test();
-    $display("  PAM5 levels %0d %0d %0d %0d %0d, training levels %0d %0d %0d, rails %0d low %0d high, ties %0d, loads %0d, reads %0d",
-             level_count[0][0], level_count[0][1], level_count[0][2], level_count[0][3],
-             level_count[0][4], level_count[1][0], level_count[1][2], level_count[1][4],
-             rail_count[0], rail_count[1], tie_count, load_count, read_count);
+    $display(
+        "  PAM5 levels %0d %0d %0d %0d %0d, training levels %0d %0d %0d, rails %0d low %0d high, ties %0d, loads %0d, reads %0d",
+        level_count[0][0], level_count[0][1], level_count[0][2], level_count[0][3],
+        level_count[0][4], level_count[1][0], level_count[1][2], level_count[1][4], rail_count[0],
+        rail_count[1], tie_count, load_count, read_count);
     if (test_errors == 0 && test_checks > 0) begin
       tests_passed++;
       $display("PASS  %s (%0d checks)", test_name, test_checks);
@@ -511,7 +512,8 @@ module bgt_dfe_tb;
     set_stimulus(LEVEL_RANDOM, 0, 0, SET_PAM5);
     run_cycles(200);
     read_all_taps();
-    require(load_count >= 6 * DFE_TAPS && read_count >= 5 * DFE_TAPS, "loads and reads of every tap");
+    require(load_count >= 6 * DFE_TAPS && read_count >= 5 * DFE_TAPS,
+            "loads and reads of every tap");
     require(rail_count[0] > 0 && rail_count[1] > 0, "saturation at both rails");
     end_test();
   endtask
@@ -621,7 +623,7 @@ module bgt_dfe_tb;
     set_stimulus(LEVEL_RANDOM, 64, 12, SET_PAM5);
 
     // Power-up reset with random initial state
-    test_name = "power_up";
+    test_name   = "power_up";
     test_errors = 0;
     test_checks = 0;
     repeat (3) begin

@@ -1,0 +1,7 @@
+`verilator_config
+
+// Index arguments are int and use only their low bits
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/dfe/bgt_dfe_tb.sv" -match "Bits of function variable are not used*"
+
+// The checker reads rst_n in disable iff, which is not a synchronous flop input
+lint_off -rule SYNCASYNCNET -file "*dv/unit/dfe/bgt_dfe_tb.sv" -match "*'bgt_dfe_tb.rst_n'*"
