@@ -3,8 +3,8 @@
 module bgt_ffe
   import bgt_pkg::*;
 #(
-    int TAPS   = FFE_TAPS,
-    int CURSOR = FFE_CURSOR
+    parameter int TAPS   = FFE_TAPS,
+    parameter int CURSOR = FFE_CURSOR
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -15,16 +15,16 @@ module bgt_ffe
     output logic        [      LANES-1:0] ffe_reg_sat
 );
 
-  // The taps of pair n are read in cycle n + 3, when the input register holds x[2n+4] and
-  // x[2n+5]. Window entry j then holds x[2n+5-j].
-  localparam int TAP_READ_CYCLE = 3;
-  localparam int WINDOW_NEWEST = LANES * TAP_READ_CYCLE - 1;
+  // Read the taps of pair n in stage s1, cycle n + FFE_TAP_READ_CYCLE. The input register then
+  // holds the samples of the port cycle before, so window entry j holds x[2n + WINDOW_NEWEST - j].
+  localparam int WINDOW_NEWEST = LANES * FFE_TAP_READ_CYCLE - 1;
   localparam int WINDOW_OFFSET = WINDOW_NEWEST - CURSOR - (LANES - 1);
   localparam int WINDOW_DEPTH = WINDOW_OFFSET + (LANES - 1) + TAPS;
-  localparam int SUM_CYCLE = TAP_READ_CYCLE + 1;
-  localparam int START_W = $clog2(SUM_CYCLE + 1);
+  localparam int PRODUCT_CYCLE = FFE_TAP_READ_CYCLE + 1;
+  localparam int SUM_CYCLE = PRODUCT_CYCLE + 1;
+  localparam int START_W = $clog2(PRODUCT_CYCLE + 1);
 
-  // Rounding and saturation
+  // Set the rounding bias and the output limits
   localparam logic [FFE_COEF_W-1:0] TAP_BIAS = FFE_COEF_W'(1 << (FFE_DROP - 1));
   localparam int ROUND_W = GAIN_PROD_W - GAIN_ROUND_SHIFT;
   localparam logic signed [ROUND_W-1:0] OUT_MAX = ROUND_W'((1 << (FFE_OUT_W - 1)) - 1);
@@ -37,25 +37,25 @@ module bgt_ffe
   typedef logic signed [GAIN_PROD_W-1:0] gain_product_t;
   typedef logic signed [ROUND_W-1:0] round_t;
 
-  logic [START_W-1:0] start_count;
-  logic sum_enable;
+  logic [START_W-1:0] start_sum_count;
+  logic start_sum_enable_s2;
 
-  adc_sample_t [LANES-1:0] adc_sample_s1;
-  adc_sample_t [WINDOW_DEPTH-1:LANES] sample_history_s1;
-  adc_sample_t [WINDOW_DEPTH-1:0] sample_window_s1;
-  adc_sample_t [LANES-1:0][TAPS-1:0] tap_sample_s1;
+  adc_sample_t [LANES-1:0] adc_ffe_sample_s1;
+  adc_sample_t [WINDOW_DEPTH-1:LANES] adc_tap_history_s1;
+  adc_sample_t [WINDOW_DEPTH-1:0] adc_tap_window_s1;
+  adc_sample_t [LANES-1:0][TAPS-1:0] adc_tap_sample_s1;
 
   logic [TAPS-1:0][FFE_COEF_W-1:0] bank_ffe_tap_stored;
   logic [GAIN_USED_W-1:0] bank_ffe_gain_used;
-  tap_used_t [TAPS-1:0] tap_used;
-  logic signed [GAIN_USED_W:0] gain_operand;
+  tap_used_t [TAPS-1:0] bank_tap_used_s1;
+  logic signed [GAIN_USED_W:0] bank_gain_operand_s3;
 
-  tap_product_t [LANES-1:0][TAPS-1:0] tap_product_s2;
-  tap_sum_t [LANES-1:0] tap_sum_s3;
-  gain_product_t [LANES-1:0] gain_product_s4;
-  round_t [LANES-1:0] gain_round_s4;
+  tap_product_t [LANES-1:0][TAPS-1:0] tap_sum_product_s2;
+  tap_sum_t [LANES-1:0] sum_gain_acc_s3;
+  gain_product_t [LANES-1:0] gain_out_product_s4;
+  round_t [LANES-1:0] gain_out_round_s4;
 
-  // Balanced adder tree over the taps of one lane
+  // Add the products of one lane in a balanced tree
   function automatic tap_sum_t sum_products(tap_product_t [TAPS-1:0] products);
     tap_sum_t [TAPS-1:0] partial;
     for (int k = 0; k < TAPS; k++) begin
@@ -69,36 +69,41 @@ module bgt_ffe
     return partial[0];
   endfunction
 
+  // Check the pipeline against the read cycles
   if (WINDOW_OFFSET < 0) begin : g_cursor_check
     $error("bgt_ffe: CURSOR %0d needs samples not yet registered", CURSOR);
+  end
+
+  if (SUM_CYCLE != GAIN_READ_CYCLE) begin : g_gain_cycle_check
+    $error("bgt_ffe: sum stage in cycle %0d, gain read cycle %0d", SUM_CYCLE, GAIN_READ_CYCLE);
   end
 
   // Register the port samples
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adc_sample_s1 <= '0;
+      adc_ffe_sample_s1 <= '0;
     end else begin
-      adc_sample_s1 <= adc_ffe_sample;
+      adc_ffe_sample_s1 <= adc_ffe_sample;
     end
   end
 
-  // Assemble the sample window, newest first
+  // Assemble the window, newest first
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      sample_window_s1[j] = adc_sample_s1[LANES-1-j];
+      adc_tap_window_s1[j] = adc_ffe_sample_s1[LANES-1-j];
     end
     for (int j = LANES; j < WINDOW_DEPTH; j++) begin
-      sample_window_s1[j] = sample_history_s1[j];
+      adc_tap_window_s1[j] = adc_tap_history_s1[j];
     end
   end
 
   // Shift the window by one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sample_history_s1 <= '0;
+      adc_tap_history_s1 <= '0;
     end else begin
       for (int j = LANES; j < WINDOW_DEPTH; j++) begin
-        sample_history_s1[j] <= sample_window_s1[j-LANES];
+        adc_tap_history_s1[j] <= adc_tap_window_s1[j-LANES];
       end
     end
   end
@@ -107,12 +112,12 @@ module bgt_ffe
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int k = 0; k < TAPS; k++) begin
-        tap_sample_s1[l][k] = sample_window_s1[WINDOW_OFFSET+(LANES-1-l)+k];
+        adc_tap_sample_s1[l][k] = adc_tap_window_s1[WINDOW_OFFSET+(LANES-1-l)+k];
       end
     end
   end
 
-  // Coefficient bank
+  // Store the taps and the gain trim
   bgt_ffe_coef_bank #(
       .TAPS  (TAPS),
       .CURSOR(CURSOR)
@@ -132,56 +137,56 @@ module bgt_ffe
   // Round the stored taps to their used width
   always_comb begin
     for (int k = 0; k < TAPS; k++) begin
-      tap_used[k] = FFE_USED_W'((bank_ffe_tap_stored[k] + TAP_BIAS) >> FFE_DROP);
+      bank_tap_used_s1[k] = FFE_USED_W'((bank_ffe_tap_stored[k] + TAP_BIAS) >> FFE_DROP);
     end
   end
-
-  assign gain_operand = $signed({1'b0, bank_ffe_gain_used});
 
   // Multiply every tap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_product_s2 <= '0;
+      tap_sum_product_s2 <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
         for (int k = 0; k < TAPS; k++) begin
-          tap_product_s2[l][k] <= tap_sample_s1[l][k] * tap_used[k];
+          tap_sum_product_s2[l][k] <= adc_tap_sample_s1[l][k] * bank_tap_used_s1[k];
         end
       end
     end
   end
 
-  // Hold the sums at zero until the sum of pair 0 is formed. The outputs f[-4] to f[-1] would
-  // otherwise pick up the first samples through the precursor taps, and every stream must be
-  // zero at negative symbol indices.
+  // Hold the sums at zero until the products of pair 0 arrive. Otherwise f[-4] to f[-1] would
+  // pick up the first samples through the precursor taps, and every stream must be zero at
+  // negative symbol indices.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_count <= '0;
-    end else if (!sum_enable) begin
-      start_count <= start_count + 1'b1;
+      start_sum_count <= '0;
+    end else if (!start_sum_enable_s2) begin
+      start_sum_count <= start_sum_count + 1'b1;
     end
   end
 
-  assign sum_enable = (start_count == START_W'(SUM_CYCLE));
+  assign start_sum_enable_s2 = (start_sum_count == START_W'(PRODUCT_CYCLE));
 
   // Sum the products
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_sum_s3 <= '0;
-    end else if (sum_enable) begin
+      sum_gain_acc_s3 <= '0;
+    end else if (start_sum_enable_s2) begin
       for (int l = 0; l < LANES; l++) begin
-        tap_sum_s3[l] <= sum_products(tap_product_s2[l]);
+        sum_gain_acc_s3[l] <= sum_products(tap_sum_product_s2[l]);
       end
     end
   end
 
   // Apply the gain trim
+  assign bank_gain_operand_s3 = $signed({1'b0, bank_ffe_gain_used});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_product_s4 <= '0;
+      gain_out_product_s4 <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        gain_product_s4[l] <= tap_sum_s3[l] * gain_operand;
+        gain_out_product_s4[l] <= sum_gain_acc_s3[l] * bank_gain_operand_s3;
       end
     end
   end
@@ -189,7 +194,7 @@ module bgt_ffe
   // Round half up
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      gain_round_s4[l] = ROUND_W'((gain_product_s4[l] + ROUND_BIAS) >>> GAIN_ROUND_SHIFT);
+      gain_out_round_s4[l] = ROUND_W'((gain_out_product_s4[l] + ROUND_BIAS) >>> GAIN_ROUND_SHIFT);
     end
   end
 
@@ -200,14 +205,14 @@ module bgt_ffe
       ffe_reg_sat <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        if (gain_round_s4[l] > OUT_MAX) begin
+        if (gain_out_round_s4[l] > OUT_MAX) begin
           ffe_dfe_out[l] <= FFE_OUT_W'(OUT_MAX);
           ffe_reg_sat[l] <= 1'b1;
-        end else if (gain_round_s4[l] < OUT_MIN) begin
+        end else if (gain_out_round_s4[l] < OUT_MIN) begin
           ffe_dfe_out[l] <= FFE_OUT_W'(OUT_MIN);
           ffe_reg_sat[l] <= 1'b1;
         end else begin
-          ffe_dfe_out[l] <= FFE_OUT_W'(gain_round_s4[l]);
+          ffe_dfe_out[l] <= FFE_OUT_W'(gain_out_round_s4[l]);
           ffe_reg_sat[l] <= 1'b0;
         end
       end

@@ -3,29 +3,40 @@
 module bgt_ffe_checker
   import bgt_pkg::*;
 #(
-    int TAPS   = FFE_TAPS,
-    int CURSOR = FFE_CURSOR
+    parameter int TAPS   = FFE_TAPS,
+    parameter int CURSOR = FFE_CURSOR
 ) (
-    input logic                                                         clk,
-    input logic                                                         rst_n,
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input adc_sample_t [      LANES-1:0]                                  adc_ffe_sample,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The pair and filter fields are matched by the pair wrapper.
-    input coef_req_t                                                    reg_ffe_coef_req,
+    // The pair and filter fields are not used, because the pair wrapper has matched the pair and
+    // the FFE has no filters.
+    input coef_req_t                                                      reg_ffe_coef_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                                         sum_enable,
-    input logic      [      LANES-1:0][       TAPS-1:0][     ADC_W-1:0] tap_sample_s1,
-    input logic      [       TAPS-1:0][ FFE_COEF_W-1:0]                 bank_ffe_tap_stored,
-    input logic      [GAIN_COEF_W-1:0]                                  bank_ffe_gain_stored,
-    input logic      [GAIN_USED_W-1:0]                                  bank_ffe_gain_used,
-    input logic      [      LANES-1:0][       TAPS-1:0][FFE_PROD_W-1:0] tap_product_s2,
-    input logic      [      LANES-1:0][  FFE_ACC_W-1:0]                 tap_sum_s3,
-    input logic      [      LANES-1:0][GAIN_PROD_W-1:0]                 gain_product_s4,
-    input logic      [      LANES-1:0][  FFE_OUT_W-1:0]                 ffe_dfe_out,
-    input logic      [      LANES-1:0]                                  ffe_reg_sat,
-    input logic      [COEF_DATA_W-1:0]                                  ffe_reg_coef_rdata
+    input logic        [      LANES-1:0][       TAPS-1:0][     ADC_W-1:0] adc_tap_sample_s1,
+    input logic        [       TAPS-1:0][ FFE_COEF_W-1:0]                 bank_ffe_tap_stored,
+    input logic        [GAIN_COEF_W-1:0]                                  bank_read_gain_stored,
+    input logic        [GAIN_USED_W-1:0]                                  bank_ffe_gain_used,
+    input logic        [      LANES-1:0][       TAPS-1:0][FFE_PROD_W-1:0] tap_sum_product_s2,
+    input logic        [      LANES-1:0][  FFE_ACC_W-1:0]                 sum_gain_acc_s3,
+    input logic        [      LANES-1:0][GAIN_PROD_W-1:0]                 gain_out_product_s4,
+    input logic        [      LANES-1:0][  FFE_OUT_W-1:0]                 ffe_dfe_out,
+    input logic        [      LANES-1:0]                                  ffe_reg_sat,
+    input logic        [COEF_DATA_W-1:0]                                  ffe_reg_coef_rdata
 );
 
-  // Node bounds
+  // Count cycles from the port cycle n of a pair, f[2n] leaving in cycle n + OUT_CYCLE
+  localparam int PRODUCT_CYCLE = FFE_TAP_READ_CYCLE + 1;
+  localparam int OUT_CYCLE = 7;
+  localparam int SUM_DELAY = GAIN_READ_CYCLE - FFE_TAP_READ_CYCLE;
+  localparam int OUT_DELAY = OUT_CYCLE - GAIN_READ_CYCLE;
+
+  // Size the sample record for the oldest operand
+  localparam int OLDEST_OFFSET = CURSOR - (TAPS - 1) - LANES * FFE_TAP_READ_CYCLE;
+  localparam int RECORD_DEPTH = LANES - OLDEST_OFFSET;
+
+  // Bound every node
   localparam longint PRODUCT_BOUND = longint'(1) << ((ADC_W - 1) + (FFE_USED_W - 1));
   localparam longint SUM_BOUND = TAPS * PRODUCT_BOUND;
   localparam longint GAIN_BOUND = SUM_BOUND << GAIN_USED_W;
@@ -34,205 +45,285 @@ module bgt_ffe_checker
   localparam longint TAP_MAX = longint'(FFE_COEF_MAX);
   localparam longint GAIN_MAX = longint'(GAIN_COEF_MAX);
 
+  logic edge_seen;
+  int cycle_count;
+
+  adc_sample_t x_record[RECORD_DEPTH];
+  adc_sample_t x_held[LANES:RECORD_DEPTH-1];
+
+  logic signed [FFE_COEF_W-1:0] model_tap_stored[TAPS];
+  logic [GAIN_COEF_W-1:0] model_gain_stored;
+  logic [COEF_DATA_W-1:0] model_read_value;
+  logic [COEF_DATA_W-1:0] model_rdata;
+  longint request_data;
+  int request_tap;
+
   longint tap_used[TAPS];
   longint gain_used;
-  longint load_data;
-  longint tap_clamped;
-  longint gain_clamped;
-  logic [COEF_DATA_W-1:0] expected_rdata;
-  logic main_load;
-  logic gain_load;
+  int operand_offset;
+  longint operand_expected[LANES][TAPS];
+  longint product_expected[LANES][TAPS];
+  longint product_held[LANES][TAPS];
+  longint sum_expected[LANES];
+  longint sum_delay[SUM_DELAY][LANES];
+  longint gain_expected[LANES];
+  longint gain_held[LANES];
+  longint out_expected[LANES];
+  logic sat_expected[LANES];
+  longint out_delay[OUT_DELAY][LANES];
+  logic sat_delay[OUT_DELAY][LANES];
 
-  // Reference values sampled one edge earlier. They are registered here rather than taken with
-  // $past, because Verilator 5.052 returned zero for $past of the generate-local references.
-  longint tap_clamped_s1;
-  longint gain_clamped_s1;
-  logic [COEF_DATA_W-1:0] expected_rdata_s1;
-  logic [COEF_DATA_W-1:0] coef_rdata_s1;
-  logic [FFE_COEF_W-1:0] main_tap_s1;
-  logic main_load_s1;
-  logic gain_load_s1;
-  logic read_s1;
-  logic rst_n_s1;
+  longint operand_value[LANES][TAPS];
+  longint product_value[LANES][TAPS];
+  longint sum_value[LANES];
+  longint gain_value[LANES];
+  longint out_value[LANES];
+  longint tap_value[TAPS];
 
   function automatic longint rnd(longint value, int shift);
     return (value + (longint'(1) << (shift - 1))) >>> shift;
   endfunction
 
-  function automatic longint magnitude(longint value);
-    return (value < 0) ? -value : value;
+  function automatic longint clamp(longint value, longint low, longint high);
+    return (value > high) ? high : (value < low) ? low : value;
   endfunction
 
-  function automatic longint saturate(longint value);
-    if (value > OUT_MAX) begin
-      return OUT_MAX;
-    end else if (value < OUT_MIN) begin
-      return OUT_MIN;
+  // Find the record entry of x[2c + offset] in cycle c
+  function automatic int record_entry(int offset);
+    return LANES - 1 - offset;
+  endfunction
+
+  // Check that the record reaches the newest operand
+  if (CURSOR > LANES * FFE_TAP_READ_CYCLE) begin : g_cursor_check
+    $error("bgt_ffe_checker: CURSOR %0d reaches samples after the tap read cycle", CURSOR);
+  end
+
+  // Skip the first edge after power-up, because a reset that is low from time zero gives no
+  // falling edge and the flops take it only at that edge.
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    edge_seen <= 1'b1;
+  end
+
+  // Count the cycles after reset up to the output cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count <= 0;
+    end else if (cycle_count < OUT_CYCLE) begin
+      cycle_count <= cycle_count + 1;
     end
-    return value;
-  endfunction
+  end
 
-  // Used coefficients at full width
+  // Record the port samples, newest first
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      x_record[j] = adc_ffe_sample[LANES-1-j];
+    end
+    for (int j = LANES; j < RECORD_DEPTH; j++) begin
+      x_record[j] = x_held[j];
+    end
+  end
+
+  // Shift the record by one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = LANES; j < RECORD_DEPTH; j++) begin
+        x_held[j] <= '0;
+      end
+    end else begin
+      for (int j = LANES; j < RECORD_DEPTH; j++) begin
+        x_held[j] <= x_record[j-LANES];
+      end
+    end
+  end
+
+  // Select the addressed coefficient of the model
+  always_comb begin
+    request_data = longint'(reg_ffe_coef_req.data);
+    request_tap = int'(reg_ffe_coef_req.tap);
+    model_read_value = '0;
+    if (reg_ffe_coef_req.unit == COEF_UNIT_GAIN) begin
+      model_read_value = COEF_DATA_W'(model_gain_stored);
+    end else if (request_tap < TAPS) begin
+      model_read_value = COEF_DATA_W'(model_tap_stored[request_tap]);
+    end
+  end
+
+  // Model the stored coefficients and the read data from the requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < TAPS; k++) begin
+        model_tap_stored[k] <= (k == CURSOR) ? FFE_MAIN_RESET : '0;
+      end
+      model_gain_stored <= GAIN_RESET;
+      model_rdata <= '0;
+    end else begin
+      if (reg_ffe_coef_req.read) begin
+        model_rdata <= model_read_value;
+      end
+      if (reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_GAIN)) begin
+        model_gain_stored <= GAIN_COEF_W'(clamp(request_data, 0, GAIN_MAX));
+      end
+      if (reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_FFE) && (request_tap < TAPS))
+      begin
+        model_tap_stored[request_tap] <= FFE_COEF_W'(clamp(request_data, -TAP_MAX, TAP_MAX));
+      end
+    end
+  end
+
+  // Round the modelled coefficients to their used values
   always_comb begin
     for (int k = 0; k < TAPS; k++) begin
-      tap_used[k] = rnd(longint'($signed(bank_ffe_tap_stored[k])), FFE_DROP);
+      tap_used[k] = rnd(longint'(model_tap_stored[k]), FFE_DROP);
     end
-    gain_used = rnd(longint'(bank_ffe_gain_stored), GAIN_DROP);
+    gain_used = rnd(longint'(model_gain_stored), GAIN_DROP);
   end
 
-  // Expected load and read results
+  // Form s[m] of pair c - FFE_TAP_READ_CYCLE from the record
   always_comb begin
-    load_data = longint'(reg_ffe_coef_req.data);
-    tap_clamped = (load_data > TAP_MAX) ? TAP_MAX : (load_data < -TAP_MAX) ? -TAP_MAX : load_data;
-    gain_clamped = (load_data > GAIN_MAX) ? GAIN_MAX : (load_data < 0) ? 0 : load_data;
-    main_load = reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_FFE) &&
-        (reg_ffe_coef_req.tap == COEF_TAP_W'(CURSOR));
-    gain_load = reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_GAIN);
-
-    if (reg_ffe_coef_req.unit == COEF_UNIT_GAIN) begin
-      expected_rdata = COEF_DATA_W'(bank_ffe_gain_stored);
-    end else begin
-      expected_rdata =
-          COEF_DATA_W'($signed(bank_ffe_tap_stored[reg_ffe_coef_req.tap[$clog2(TAPS)-1:0]]));
-    end
-  end
-
-  // Sample the coefficient references
-  always_ff @(posedge clk) begin
-    tap_clamped_s1    <= tap_clamped;
-    gain_clamped_s1   <= gain_clamped;
-    expected_rdata_s1 <= expected_rdata;
-    coef_rdata_s1     <= ffe_reg_coef_rdata;
-    main_tap_s1       <= bank_ffe_tap_stored[CURSOR];
-    main_load_s1      <= main_load;
-    gain_load_s1      <= gain_load;
-    read_s1           <= reg_ffe_coef_req.read;
-    rst_n_s1          <= rst_n;
-  end
-
-  // Products, sums and gain products
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    longint sum_value;
-    longint gain_value;
-    longint out_value;
-    longint product_total;
-    longint expected_sum_s3;
-    longint expected_gain_s4;
-    longint expected_round_s5;
-
-    assign sum_value  = longint'($signed(tap_sum_s3[l]));
-    assign gain_value = longint'($signed(gain_product_s4[l]));
-    assign out_value  = longint'($signed(ffe_dfe_out[l]));
-
-    // Recompute every stage at full width
-    always_comb begin
-      product_total = 0;
+    for (int l = 0; l < LANES; l++) begin
+      sum_expected[l] = 0;
       for (int k = 0; k < TAPS; k++) begin
-        product_total += longint'($signed(tap_product_s2[l][k]));
+        operand_offset = l + CURSOR - k - LANES * FFE_TAP_READ_CYCLE;
+        operand_expected[l][k] = longint'(x_record[record_entry(operand_offset)]);
+        product_expected[l][k] = operand_expected[l][k] * tap_used[k];
+        sum_expected[l] += product_expected[l][k];
       end
     end
+  end
 
-    always_ff @(posedge clk) begin
-      expected_sum_s3   <= sum_enable ? product_total : sum_value;
-      expected_gain_s4  <= sum_value * gain_used;
-      expected_round_s5 <= rnd(gain_value, GAIN_ROUND_SHIFT);
+  // Form f[m] of pair c - GAIN_READ_CYCLE, zero before pair 0
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      gain_expected[l] = sum_delay[SUM_DELAY-1][l] * gain_used;
+      out_expected[l]  = clamp(rnd(gain_expected[l], GAIN_ROUND_SHIFT), OUT_MIN, OUT_MAX);
+      sat_expected[l]  = (out_expected[l] != rnd(gain_expected[l], GAIN_ROUND_SHIFT));
+      if (cycle_count < GAIN_READ_CYCLE) begin
+        out_expected[l] = 0;
+        sat_expected[l] = 1'b0;
+      end
     end
+  end
 
+  // Delay the expected values to the cycles of the design nodes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int k = 0; k < TAPS; k++) begin
+          product_held[l][k] <= 0;
+        end
+        for (int d = 0; d < SUM_DELAY; d++) begin
+          sum_delay[d][l] <= 0;
+        end
+        gain_held[l] <= 0;
+        for (int d = 0; d < OUT_DELAY; d++) begin
+          out_delay[d][l] <= 0;
+          sat_delay[d][l] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int k = 0; k < TAPS; k++) begin
+          product_held[l][k] <= product_expected[l][k];
+        end
+        sum_delay[0][l] <= sum_expected[l];
+        for (int d = 1; d < SUM_DELAY; d++) begin
+          sum_delay[d][l] <= sum_delay[d-1][l];
+        end
+        gain_held[l] <= gain_expected[l];
+        out_delay[0][l] <= out_expected[l];
+        sat_delay[0][l] <= sat_expected[l];
+        for (int d = 1; d < OUT_DELAY; d++) begin
+          out_delay[d][l] <= out_delay[d-1][l];
+          sat_delay[d][l] <= sat_delay[d-1][l];
+        end
+      end
+    end
+  end
+
+  // Widen the design nodes
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        operand_value[l][k] = longint'($signed(adc_tap_sample_s1[l][k]));
+        product_value[l][k] = longint'($signed(tap_sum_product_s2[l][k]));
+      end
+      sum_value[l]  = longint'($signed(sum_gain_acc_s3[l]));
+      gain_value[l] = longint'($signed(gain_out_product_s4[l]));
+      out_value[l]  = longint'($signed(ffe_dfe_out[l]));
+    end
+    for (int k = 0; k < TAPS; k++) begin
+      tap_value[k] = longint'($signed(bank_ffe_tap_stored[k]));
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Check every lane against the port stream
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
     for (genvar k = 0; k < TAPS; k++) begin : g_tap
-      longint product_value;
-      longint expected_product_s2;
-
-      assign product_value = longint'($signed(tap_product_s2[l][k]));
-
-      always_ff @(posedge clk) begin
-        expected_product_s2 <= longint'($signed(tap_sample_s1[l][k])) * tap_used[k];
-      end
+      a_tap_operand :
+      assert property (disable iff (!rst_n) edge_seen && (cycle_count >= FFE_TAP_READ_CYCLE) |->
+                       operand_value[l][k] == operand_expected[l][k]);
 
       a_product_value :
-      assert property (@(posedge clk) disable iff (!rst_n) product_value == expected_product_s2);
+      assert property (disable iff (!rst_n) edge_seen && (cycle_count >= PRODUCT_CYCLE) |->
+                       product_value[l][k] == product_held[l][k]);
 
       a_product_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) magnitude(
-          product_value
-      ) <= PRODUCT_BOUND);
+      assert property (disable iff (!rst_n) edge_seen |->
+                       (product_value[l][k] <= PRODUCT_BOUND) &&
+                       (product_value[l][k] >= -PRODUCT_BOUND));
     end
 
     a_sum_value :
-    assert property (@(posedge clk) disable iff (!rst_n) sum_value == expected_sum_s3);
+    assert property (disable iff (!rst_n) edge_seen && (cycle_count >= GAIN_READ_CYCLE) |->
+                     sum_value[l] == sum_delay[SUM_DELAY-1][l]);
 
     a_sum_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) magnitude(sum_value) <= SUM_BOUND);
+    assert property (disable iff (!rst_n) edge_seen |->
+                     (sum_value[l] <= SUM_BOUND) && (sum_value[l] >= -SUM_BOUND));
 
     a_gain_value :
-    assert property (@(posedge clk) disable iff (!rst_n) gain_value == expected_gain_s4);
+    assert property (disable iff (!rst_n) edge_seen && (cycle_count > GAIN_READ_CYCLE) |->
+                     gain_value[l] == gain_held[l]);
 
     a_gain_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) magnitude(gain_value) < GAIN_BOUND);
+    assert property (disable iff (!rst_n) edge_seen |->
+                     (gain_value[l] < GAIN_BOUND) && (gain_value[l] > -GAIN_BOUND));
 
-    // Output saturation
     a_out_value :
-    assert property (@(posedge clk) disable iff (!rst_n) out_value == saturate(expected_round_s5));
+    assert property (disable iff (!rst_n) edge_seen |-> out_value[l] == out_delay[OUT_DELAY-1][l]);
 
     a_sat_flag :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ffe_reg_sat[l] == (out_value != expected_round_s5));
+    assert property (disable iff (!rst_n) edge_seen |->
+                     ffe_reg_sat[l] == sat_delay[OUT_DELAY-1][l]);
   end
 
-  // Stored coefficients
+  // Compare the stored coefficients with the model
   for (genvar k = 0; k < TAPS; k++) begin : g_coef
-    longint tap_value;
-    logic   tap_load_s1;
-
-    assign tap_value = longint'($signed(bank_ffe_tap_stored[k]));
-
-    always_ff @(posedge clk) begin
-      tap_load_s1 <= reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_FFE) &&
-          (reg_ffe_coef_req.tap == COEF_TAP_W'(k));
-    end
-
-    a_tap_range :
-    assert property (@(posedge clk) disable iff (!rst_n) magnitude(tap_value) <= TAP_MAX);
-
-    a_tap_load :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n_s1 && tap_load_s1 |-> tap_value == tap_clamped_s1);
+    a_tap_stored :
+    assert property (disable iff (!rst_n) edge_seen |->
+                     tap_value[k] == longint'(model_tap_stored[k]));
   end
 
-  a_gain_range :
-  assert property (@(posedge clk) disable iff (!rst_n) longint'(bank_ffe_gain_stored) <= GAIN_MAX);
+  a_gain_stored :
+  assert property (disable iff (!rst_n) edge_seen |-> bank_read_gain_stored == model_gain_stored);
 
   a_gain_used :
-  assert property (@(posedge clk) disable iff (!rst_n) longint'(bank_ffe_gain_used) == gain_used);
+  assert property (disable iff (!rst_n) edge_seen |-> longint'(bank_ffe_gain_used) == gain_used);
 
-  a_gain_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_s1 && gain_load_s1 |-> longint'(bank_ffe_gain_stored) == gain_clamped_s1);
+  // Check the read data, held until the next read
+  a_read_data :
+  assert property (disable iff (!rst_n) edge_seen |-> ffe_reg_coef_rdata == model_rdata);
 
-  // Main tap changes only by a load
-  a_main_tap_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_s1 && (bank_ffe_tap_stored[CURSOR] != main_tap_s1) |-> main_load_s1);
-
-  // Coefficient read
-  a_read_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_s1 && read_s1 |-> ffe_reg_coef_rdata == expected_rdata_s1);
-
-  a_read_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_s1 && !read_s1 |-> ffe_reg_coef_rdata == coef_rdata_s1);
-
-  // Start of the sum stage
-  a_start_sums :
-  assert property (@(posedge clk) disable iff (!rst_n) !sum_enable |-> tap_sum_s3 == '0);
-
-  // Reset state, one edge after reset is seen, because a reset that is low from
-  // power-up gives no falling edge and the flops take it only at that edge
+  // Check the reset state one edge after reset is seen
   a_reset_state :
-  assert property (@(posedge clk) !rst_n |=> ffe_dfe_out == '0 && ffe_reg_sat == '0 &&
-                   ffe_reg_coef_rdata == '0 &&
+  assert property (!rst_n |=> ffe_dfe_out == '0 && ffe_reg_sat == '0 && ffe_reg_coef_rdata == '0 &&
                    bank_ffe_tap_stored[CURSOR] == FFE_MAIN_RESET &&
-                   bank_ffe_gain_stored == GAIN_RESET);
+                   bank_read_gain_stored == GAIN_RESET);
 
 endmodule
 
@@ -240,18 +331,18 @@ bind bgt_ffe bgt_ffe_checker #(
     .TAPS  (TAPS),
     .CURSOR(CURSOR)
 ) u_ffe_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .reg_ffe_coef_req    (reg_ffe_coef_req),
-    .sum_enable          (sum_enable),
-    .tap_sample_s1       (tap_sample_s1),
-    .bank_ffe_tap_stored (bank_ffe_tap_stored),
-    .bank_ffe_gain_stored(u_coef_bank.gain_stored),
-    .bank_ffe_gain_used  (bank_ffe_gain_used),
-    .tap_product_s2      (tap_product_s2),
-    .tap_sum_s3          (tap_sum_s3),
-    .gain_product_s4     (gain_product_s4),
-    .ffe_dfe_out         (ffe_dfe_out),
-    .ffe_reg_sat         (ffe_reg_sat),
-    .ffe_reg_coef_rdata  (ffe_reg_coef_rdata)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .adc_ffe_sample       (adc_ffe_sample),
+    .reg_ffe_coef_req     (reg_ffe_coef_req),
+    .adc_tap_sample_s1    (adc_tap_sample_s1),
+    .bank_ffe_tap_stored  (bank_ffe_tap_stored),
+    .bank_read_gain_stored(u_coef_bank.bank_read_gain_stored),
+    .bank_ffe_gain_used   (bank_ffe_gain_used),
+    .tap_sum_product_s2   (tap_sum_product_s2),
+    .sum_gain_acc_s3      (sum_gain_acc_s3),
+    .gain_out_product_s4  (gain_out_product_s4),
+    .ffe_dfe_out          (ffe_dfe_out),
+    .ffe_reg_sat          (ffe_reg_sat),
+    .ffe_reg_coef_rdata   (ffe_reg_coef_rdata)
 );

@@ -3,13 +3,14 @@
 module bgt_ffe_coef_bank
   import bgt_pkg::*;
 #(
-    int TAPS   = FFE_TAPS,
-    int CURSOR = FFE_CURSOR
+    parameter int TAPS   = FFE_TAPS,
+    parameter int CURSOR = FFE_CURSOR
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The pair wrapper has already matched the pair and filter fields.
+    // The pair and filter fields are not used, because the pair wrapper has matched the pair and
+    // the FFE has no filters.
     input  coef_req_t                                    reg_bank_coef_req,
     // The main tap takes loads only, so its update enable and value are not used.
     input  logic      [       TAPS-1:0]                  lms_bank_tap_update,
@@ -30,15 +31,16 @@ module bgt_ffe_coef_bank
   localparam logic [GAIN_USED_W-1:0] GAIN_USED_RESET =
       GAIN_USED_W'((GAIN_RESET + GAIN_BIAS) >> GAIN_DROP);
 
-  logic [FFE_COEF_W-1:0] load_tap_value;
-  logic [GAIN_COEF_W-1:0] load_gain_value;
-  logic tap_unit;
-  logic gain_unit;
-  logic [GAIN_COEF_W-1:0] gain_stored;
-  logic gain_load_hit;
-  logic gain_write_enable;
-  logic [GAIN_COEF_W-1:0] gain_write_value;
-  logic [COEF_DATA_W-1:0] read_value;
+  logic [FFE_COEF_W-1:0] reg_tap_clamped;
+  logic [GAIN_COEF_W-1:0] reg_gain_clamped;
+  logic reg_tap_unit;
+  logic reg_gain_unit;
+  logic reg_gain_load_hit;
+  logic [GAIN_COEF_W-1:0] lms_gain_clamped;
+  logic bank_gain_write_enable;
+  logic [GAIN_COEF_W-1:0] bank_gain_write_value;
+  logic [GAIN_COEF_W-1:0] bank_read_gain_stored;
+  logic [COEF_DATA_W-1:0] bank_read_value;
 
   // Limit a written tap to its symmetric range
   function automatic logic [FFE_COEF_W-1:0] clamp_tap(logic signed [COEF_DATA_W-1:0] value);
@@ -61,72 +63,75 @@ module bgt_ffe_coef_bank
   endfunction
 
   // Decode the request
-  assign tap_unit = (reg_bank_coef_req.unit == COEF_UNIT_FFE);
-  assign gain_unit = (reg_bank_coef_req.unit == COEF_UNIT_GAIN);
-  assign load_tap_value = clamp_tap(reg_bank_coef_req.data);
-  assign load_gain_value = clamp_gain(reg_bank_coef_req.data);
+  assign reg_tap_unit = (reg_bank_coef_req.unit == COEF_UNIT_FFE);
+  assign reg_gain_unit = (reg_bank_coef_req.unit == COEF_UNIT_GAIN);
+  assign reg_tap_clamped = clamp_tap(reg_bank_coef_req.data);
+  assign reg_gain_clamped = clamp_gain(reg_bank_coef_req.data);
 
-  // FFE taps
+  // Store the FFE taps
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     localparam logic [FFE_COEF_W-1:0] RESET_VALUE = (k == CURSOR) ? FFE_MAIN_RESET : '0;
 
-    logic load_hit;
-    logic update_hit;
-    logic write_enable;
-    logic [FFE_COEF_W-1:0] write_value;
+    logic reg_tap_load_hit;
+    logic lms_tap_update_hit;
+    logic [FFE_COEF_W-1:0] lms_tap_clamped;
+    logic bank_tap_write_enable;
+    logic [FFE_COEF_W-1:0] bank_tap_write_value;
 
-    assign load_hit = reg_bank_coef_req.load && tap_unit &&
+    assign reg_tap_load_hit = reg_bank_coef_req.load && reg_tap_unit &&
         (reg_bank_coef_req.tap == COEF_TAP_W'(k));
 
     // Keep the main tap out of adaptation
     if (k == CURSOR) begin : g_main
-      assign update_hit = 1'b0;
+      assign lms_tap_update_hit = 1'b0;
     end else begin : g_adaptive
-      assign update_hit = lms_bank_tap_update[k];
+      assign lms_tap_update_hit = lms_bank_tap_update[k];
     end
 
-    // Let the load win over an update
-    assign write_enable = load_hit || update_hit;
-    assign write_value  = load_hit ? load_tap_value : clamp_tap(lms_bank_tap_value[k]);
+    // Let a load win over an update
+    assign bank_tap_write_enable = reg_tap_load_hit || lms_tap_update_hit;
+    assign lms_tap_clamped = clamp_tap(lms_bank_tap_value[k]);
+    assign bank_tap_write_value = reg_tap_load_hit ? reg_tap_clamped : lms_tap_clamped;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bank_ffe_tap_stored[k] <= RESET_VALUE;
-      end else if (write_enable) begin
-        bank_ffe_tap_stored[k] <= write_value;
+      end else if (bank_tap_write_enable) begin
+        bank_ffe_tap_stored[k] <= bank_tap_write_value;
       end
     end
   end
 
-  // Gain trim
-  assign gain_load_hit = reg_bank_coef_req.load && gain_unit;
-  assign gain_write_enable = gain_load_hit || lms_bank_gain_update;
-  assign gain_write_value = gain_load_hit ? load_gain_value : clamp_gain(lms_bank_gain_value);
+  // Store the gain trim
+  assign reg_gain_load_hit = reg_bank_coef_req.load && reg_gain_unit;
+  assign bank_gain_write_enable = reg_gain_load_hit || lms_bank_gain_update;
+  assign lms_gain_clamped = clamp_gain(lms_bank_gain_value);
+  assign bank_gain_write_value = reg_gain_load_hit ? reg_gain_clamped : lms_gain_clamped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_stored <= GAIN_RESET;
-    end else if (gain_write_enable) begin
-      gain_stored <= gain_write_value;
+      bank_read_gain_stored <= GAIN_RESET;
+    end else if (bank_gain_write_enable) begin
+      bank_read_gain_stored <= bank_gain_write_value;
     end
   end
 
-  // Round the gain trim when it is written. The used value has its own register so that the
-  // rounding adder stays out of the gain multiply stage.
+  // Round the gain trim when it is written. The used value has a register of its own to keep the
+  // rounding adder out of the gain multiply stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_ffe_gain_used <= GAIN_USED_RESET;
-    end else if (gain_write_enable) begin
-      bank_ffe_gain_used <= GAIN_USED_W'((gain_write_value + GAIN_BIAS) >> GAIN_DROP);
+    end else if (bank_gain_write_enable) begin
+      bank_ffe_gain_used <= GAIN_USED_W'((bank_gain_write_value + GAIN_BIAS) >> GAIN_DROP);
     end
   end
 
   // Select the read value
   always_comb begin
-    if (gain_unit) begin
-      read_value = COEF_DATA_W'(gain_stored);
+    if (reg_gain_unit) begin
+      bank_read_value = COEF_DATA_W'(bank_read_gain_stored);
     end else begin
-      read_value =
+      bank_read_value =
           COEF_DATA_W'($signed(bank_ffe_tap_stored[reg_bank_coef_req.tap[TAP_INDEX_W-1:0]]));
     end
   end
@@ -136,7 +141,7 @@ module bgt_ffe_coef_bank
     if (!rst_n) begin
       bank_reg_coef_rdata <= '0;
     end else if (reg_bank_coef_req.read) begin
-      bank_reg_coef_rdata <= read_value;
+      bank_reg_coef_rdata <= bank_read_value;
     end
   end
 
