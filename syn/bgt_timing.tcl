@@ -24,6 +24,16 @@ read_sdc $sdc
 # built.
 set sta_recovery_removal_checks_enabled 0
 
+# Leave paths from the reset synchronizer untimed
+# Its output drives every flop through one unbuffered net until placement.
+# Logic that reads the synchronized reset as data would report the slew of
+# that net instead of its own delay, so the arcs of the flop are disabled.
+set reset_flops [get_cells -hierarchical -filter is_hierarchical==0 *rst_sync_n*]
+if {[llength $reset_flops] > 0} {
+  set_disable_timing $reset_flops
+  puts "timing: paths from [llength $reset_flops] reset synchronizer flops are not timed"
+}
+
 # Count cells
 set cells [get_cells -hierarchical -filter is_hierarchical==0 *]
 set cell_count [llength $cells]
