@@ -39,6 +39,10 @@ package bgt_pkg;
   localparam int DFE_EARLY_READ_CYCLE = 7;
   localparam int DFE_LOOP_READ_CYCLE = 8;
 
+  // Cycle of the unit outputs f, E and N, and of the LMS updates
+  localparam int UNIT_OUT_CYCLE = 7;
+  localparam int LMS_UPDATE_CYCLE = 9;
+
   // Pipeline latencies, in cycles
   localparam int DAC_LATENCY = 2;
   localparam int RX_LATENCY = 10;
@@ -101,6 +105,29 @@ package bgt_pkg;
   // Reset values of the FFE main tap and the gain trim (1.0)
   localparam logic signed [FFE_COEF_W-1:0] FFE_MAIN_RESET = FFE_COEF_W'(1 << (FFE_USED_FRAC + FFE_DROP));
   localparam logic [GAIN_COEF_W-1:0] GAIN_RESET = GAIN_COEF_W'(1 << (GAIN_USED_FRAC + GAIN_DROP));
+
+  // Adaptation control
+  localparam int STEP_W = 5;
+  localparam int ADAPT_UNITS = 5;
+
+  typedef enum logic [2:0] {
+    ADAPT_ECHO = 3'd0,
+    ADAPT_NEXT = 3'd1,
+    ADAPT_FFE  = 3'd2,
+    ADAPT_DFE  = 3'd3,
+    ADAPT_GAIN = 3'd4
+  } adapt_unit_e;
+
+  typedef logic [STEP_W-1:0] step_t;
+
+  typedef struct packed {
+    logic [ADAPT_UNITS-1:0]  enable;
+    logic                    residual;
+    step_t [ADAPT_UNITS-1:0] step;
+  } adapt_ctrl_t;
+
+  // Largest PAM5 code
+  localparam int CODE_MAX = 2;
 
   // Statistics
   localparam int COUNTER_W = 16;

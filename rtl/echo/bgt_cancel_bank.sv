@@ -21,10 +21,11 @@ module bgt_cancel_bank
 
   typedef logic signed [CANCEL_COEF_W-1:0] stored_coef_t;
 
-  stored_coef_t                   load_value;
-  logic         [      COEFS-1:0] address_hit;
-  stored_coef_t                   coef_stored      [COEFS];
-  stored_coef_t                   read_value;
+  stored_coef_t                   reg_cbk_clamped;
+  logic         [      COEFS-1:0] reg_cbk_hit;
+  logic         [      COEFS-1:0] reg_cbk_write;
+  stored_coef_t                   cbk_coef_s1      [COEFS];
+  stored_coef_t                   cbk_reg_selected;
   logic         [COEF_DATA_W-1:0] cbk_reg_rdata_s1;
 
   // Limit a written value to the stored range
@@ -37,48 +38,37 @@ module bgt_cancel_bank
     return CANCEL_COEF_W'(value);
   endfunction
 
-  assign load_value = clamp_coef(reg_cbk_coef_req.data);
+  assign reg_cbk_clamped = clamp_coef(reg_cbk_coef_req.data);
 
   for (genvar filter = 0; filter < FILTERS; filter++) begin : g_filter
     for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
       localparam int INDEX = filter * TAPS + tap;
 
-      logic         write_enable;
-      stored_coef_t write_value;
-
       // Decode the address
-      assign address_hit[INDEX] = reg_cbk_coef_req.filter == COEF_FILTER_W'(filter) &&
+      assign reg_cbk_hit[INDEX] = reg_cbk_coef_req.filter == COEF_FILTER_W'(filter) &&
           reg_cbk_coef_req.tap == COEF_TAP_W'(tap);
+      assign reg_cbk_write[INDEX] = reg_cbk_coef_req.load && reg_cbk_hit[INDEX];
 
-      // Select the write source
-      always_comb begin
-        write_enable = 1'b0;
-        write_value  = coef_stored[INDEX];
-        if (reg_cbk_coef_req.load && address_hit[INDEX]) begin
-          write_enable = 1'b1;
-          write_value  = load_value;
-        end
-      end
-
+      // Store a load
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          coef_stored[INDEX] <= '0;
-        end else if (write_enable) begin
-          coef_stored[INDEX] <= write_value;
+          cbk_coef_s1[INDEX] <= '0;
+        end else if (reg_cbk_write[INDEX]) begin
+          cbk_coef_s1[INDEX] <= reg_cbk_clamped;
         end
       end
 
       // Round to the used width
-      assign cbk_flt_coef[INDEX] = coef_stored[INDEX][CANCEL_COEF_W-1:CANCEL_DROP] +
-          CANCEL_USED_W'(coef_stored[INDEX][CANCEL_DROP-1]);
+      assign cbk_flt_coef[INDEX] = cbk_coef_s1[INDEX][CANCEL_COEF_W-1:CANCEL_DROP] +
+          CANCEL_USED_W'(cbk_coef_s1[INDEX][CANCEL_DROP-1]);
     end
   end
 
   // Read through a one-hot mux
   always_comb begin
-    read_value = '0;
+    cbk_reg_selected = '0;
     for (int index = 0; index < COEFS; index++) begin
-      read_value |= address_hit[index] ? coef_stored[index] : '0;
+      cbk_reg_selected |= reg_cbk_hit[index] ? cbk_coef_s1[index] : '0;
     end
   end
 
@@ -86,11 +76,10 @@ module bgt_cancel_bank
     if (!rst_n) begin
       cbk_reg_rdata_s1 <= '0;
     end else if (reg_cbk_coef_req.read) begin
-      cbk_reg_rdata_s1 <= COEF_DATA_W'(read_value);
+      cbk_reg_rdata_s1 <= COEF_DATA_W'(cbk_reg_selected);
     end
   end
 
   assign cbk_reg_coef_rdata = cbk_reg_rdata_s1;
 
 endmodule
-

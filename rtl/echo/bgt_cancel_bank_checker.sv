@@ -14,7 +14,7 @@ module bgt_cancel_bank_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [  COEF_DATA_W-1:0]                    cbk_reg_coef_rdata,
     input logic        [ FILTERS*TAPS-1:0][CANCEL_USED_W-1:0] cbk_flt_coef,
-    input logic signed [CANCEL_COEF_W-1:0]                    coef_stored       [FILTERS*TAPS]
+    input logic signed [CANCEL_COEF_W-1:0]                    cbk_coef_s1       [FILTERS*TAPS]
 );
 
   localparam int COEFS = FILTERS * TAPS;
@@ -29,21 +29,30 @@ module bgt_cancel_bank_checker
   logic [COEFS-1:0] load_hit;
   int               used_value      [COEFS];
 
-  // Keep the previous cycle in held registers, because $past() of a variable
-  // declared inside a generate block is stale in Verilator 5.052. The held
-  // registers reset like the bank.
+  // Hold last cycle's values here instead of using $past(), which Verilator
+  // 5.052 gets wrong inside generate blocks. They reset like the bank.
   logic [COEFS-1:0] load_hit_held;
   int               clamped_held;
   int               read_held;
+  int               rdata_held;
   int               stored_held     [COEFS];
+  logic             edge_seen;
 
-  // Decode the request independently of the bank
+  // Skip the first edge after power-up. A reset that is already low then gives
+  // no falling edge, so the flops take it only at that edge.
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    edge_seen <= 1'b1;
+  end
+
+  // Decode the request on its own
   always_comb begin
     request_index   = int'(reg_cbk_coef_req.filter) * TAPS + int'(reg_cbk_coef_req.tap);
     request_clamped = int'(reg_cbk_coef_req.data);
     if (request_clamped > STORED_MAX) request_clamped = STORED_MAX;
     if (request_clamped < -STORED_MAX) request_clamped = -STORED_MAX;
-    read_expected = request_index < COEFS ? int'(coef_stored[request_index]) : 0;
+    read_expected = request_index < COEFS ? int'(cbk_coef_s1[request_index]) : 0;
     read_value = int'($signed(cbk_reg_coef_rdata));
     for (int index = 0; index < COEFS; index++) begin
       load_hit[index]   = reg_cbk_coef_req.load && request_index == index;
@@ -56,53 +65,54 @@ module bgt_cancel_bank_checker
       load_hit_held <= '0;
       clamped_held  <= 0;
       read_held     <= 0;
+      rdata_held    <= 0;
       stored_held   <= '{default: 0};
     end else begin
       load_hit_held <= load_hit;
       clamped_held  <= request_clamped;
       read_held     <= read_expected;
+      rdata_held    <= read_value;
       for (int index = 0; index < COEFS; index++) begin
-        stored_held[index] <= int'(coef_stored[index]);
+        stored_held[index] <= int'(cbk_coef_s1[index]);
       end
     end
   end
 
-  // Requests stay inside the bank
+  // Check the request address
   a_request_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
       reg_cbk_coef_req.read || reg_cbk_coef_req.load |-> int'(reg_cbk_coef_req.tap) < TAPS &&
       int'(reg_cbk_coef_req.filter) < FILTERS);
 
   for (genvar index = 0; index < COEFS; index++) begin : g_coef
 
-    // Ranges and rounding
+    // Check ranges and rounding
     a_stored_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        int'(coef_stored[index]) >= -STORED_MAX && int'(coef_stored[index]) <= STORED_MAX);
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        int'(cbk_coef_s1[index]) >= -STORED_MAX && int'(cbk_coef_s1[index]) <= STORED_MAX);
 
     a_used_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
         used_value[index] >= -USED_MAX && used_value[index] <= USED_MAX);
 
     a_used_rounding :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        used_value[index] == (int'(coef_stored[index]) + ROUND_HALF) >>> CANCEL_DROP);
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        used_value[index] == (int'(cbk_coef_s1[index]) + ROUND_HALF) >>> CANCEL_DROP);
 
-    // Writes
+    // Check the writes
     a_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        int'(coef_stored[index]) == (load_hit_held[index] ? clamped_held : stored_held[index]));
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        int'(cbk_coef_s1[index]) == (load_hit_held[index] ? clamped_held : stored_held[index]));
   end
 
-  // Read back
+  // Check the read data
   a_read_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
       reg_cbk_coef_req.read |=> read_value == read_held);
 
   a_read_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !reg_cbk_coef_req.read |=> $stable(
-      cbk_reg_coef_rdata
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+      !reg_cbk_coef_req.read |=> read_value == rdata_held);
 
 endmodule
 
@@ -115,6 +125,6 @@ bind bgt_cancel_bank bgt_cancel_bank_checker #(
     .reg_cbk_coef_req  (reg_cbk_coef_req),
     .cbk_reg_coef_rdata(cbk_reg_coef_rdata),
     .cbk_flt_coef      (cbk_flt_coef),
-    .coef_stored       (coef_stored)
+    .cbk_coef_s1       (cbk_coef_s1)
 );
 

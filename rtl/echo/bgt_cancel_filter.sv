@@ -3,25 +3,38 @@
 module bgt_cancel_filter
   import bgt_pkg::*;
 #(
-    parameter int TERMS = EC_TAPS,
-    parameter int EST_W = EC_EST_W
+    parameter int FILTERS    = 1,
+    parameter int TAPS       = EC_TAPS,
+    parameter int HIST_DEPTH = TX_HIST_DEPTH,
+    parameter int EST_W      = EC_EST_W
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  pam_code_t     [LANES-1:0][        TERMS-1:0] hist_flt_code,
-    input  logic          [TERMS-1:0][CANCEL_USED_W-1:0] cbk_flt_coef,
-    input  cancel_shift_t                                reg_flt_shift,
-    output logic          [LANES-1:0][        EST_W-1:0] flt_dfe_estimate
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the window entries of each history are read.
+    input  pam_code_t     [     FILTERS-1:0][   HIST_DEPTH-1:0] txh_flt_hist,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [FILTERS*TAPS-1:0][CANCEL_USED_W-1:0] cbk_flt_coef,
+    input  cancel_shift_t                                       reg_flt_shift,
+    output logic          [       LANES-1:0][        EST_W-1:0] flt_dfe_estimate
 );
 
+  localparam int TERMS = FILTERS * TAPS;
   localparam int PROD_W = CANCEL_USED_W + 1;
   localparam int LEVELS = $clog2(TERMS);
   localparam int SHIFT_MAX = (1 << CANCEL_SHIFT_W) - 1;
 
-  // Register after three adder levels in the tap-read cycle and after three more
-  // in the next, which leaves at least one level and the shift for the third.
-  localparam int S1_LEVEL = 3;
-  localparam int S2_LEVEL = (LEVELS > S1_LEVEL + 3) ? S1_LEVEL + 3 : LEVELS - 1;
+  // In the tap-read cycle q = n + CANCEL_TAP_READ_CYCLE, entry h[j] holds t[2q-1-j].
+  // Tap k of symbol 2n + lane needs t[2n + lane - CANCEL_WINDOW_START - k], which
+  // is therefore h[HIST_BASE - lane + k].
+  localparam int HIST_BASE = LANES * CANCEL_TAP_READ_CYCLE - 1 + CANCEL_WINDOW_START;
+
+  // Split the tree over the cycles from the tap read to the shift read. The last
+  // cycle keeps at least one adder level ahead of the shift.
+  localparam int TREE_STAGES = CANCEL_SHIFT_READ_CYCLE - CANCEL_TAP_READ_CYCLE;
+  localparam int STAGE_LEVELS = 3;
+  localparam int S1_LEVEL = STAGE_LEVELS;
+  localparam int S2_LEVEL = (LEVELS - 1 < 2 * STAGE_LEVELS) ? LEVELS - 1 : 2 * STAGE_LEVELS;
   localparam int S1_W = PROD_W + S1_LEVEL;
   localparam int S2_W = PROD_W + S2_LEVEL;
 
@@ -33,6 +46,13 @@ module bgt_cancel_filter
   localparam int S1_COUNT = level_count(S1_LEVEL);
   localparam int S2_COUNT = level_count(S2_LEVEL);
 
+  // Check the build parameters
+  if (HIST_BASE + TAPS > HIST_DEPTH) begin : g_depth_check
+    $error("bgt_cancel_filter needs HIST_DEPTH of at least %0d", HIST_BASE + TAPS);
+  end
+  if (TREE_STAGES != 2) begin : g_stage_check
+    $error("bgt_cancel_filter has two tree stages, the read cycles ask for %0d", TREE_STAGES);
+  end
   if (S2_LEVEL <= S1_LEVEL) begin : g_terms_check
     $error("bgt_cancel_filter needs more than %0d terms", 1 << (S1_LEVEL + 1));
   end
@@ -40,10 +60,11 @@ module bgt_cancel_filter
     $error("bgt_cancel_filter needs EST_W of at least %0d", PROD_W + LEVELS + SHIFT_MAX);
   end
 
-  logic signed [ S1_W-1:0]            tree_sum_s1   [LANES][S1_COUNT];
-  logic signed [ S2_W-1:0]            tree_sum_s2   [LANES][S2_COUNT];
-  logic        [LANES-1:0][EST_W-1:0] estimate_next;
-  logic        [LANES-1:0][EST_W-1:0] estimate_s3;
+  pam_code_t   [LANES-1:0][TERMS-1:0] hist_tree_code;
+  logic signed [ S1_W-1:0]            tree_sum_s1     [LANES][S1_COUNT];
+  logic signed [ S2_W-1:0]            tree_sum_s2     [LANES][S2_COUNT];
+  logic        [LANES-1:0][EST_W-1:0] tree_estimate;
+  logic        [LANES-1:0][EST_W-1:0] flt_estimate_s3;
 
   // Multiply a coefficient by a PAM5 code
   function automatic logic signed [PROD_W-1:0] select_product(
@@ -59,6 +80,15 @@ module bgt_cancel_filter
     endcase
   endfunction
 
+  // Pick the window codes, filter by filter
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_window
+    for (genvar filter = 0; filter < FILTERS; filter++) begin : g_filter
+      for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+        assign hist_tree_code[lane][filter*TAPS+tap] = txh_flt_hist[filter][HIST_BASE-lane+tap];
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     for (genvar level = 0; level <= LEVELS; level++) begin : g_level
       localparam int WIDTH = PROD_W + level;
@@ -69,7 +99,7 @@ module bgt_cancel_filter
 
         // Select the products
         for (genvar term = 0; term < TERMS; term++) begin : g_term
-          assign sum[term] = select_product(hist_flt_code[lane][term], cbk_flt_coef[term]);
+          assign sum[term] = select_product(hist_tree_code[lane][term], cbk_flt_coef[term]);
         end
       end else begin : g_add
         localparam int BELOW_COUNT = level_count(level - 1);
@@ -85,7 +115,7 @@ module bgt_cancel_filter
           assign operand = g_level[level-1].sum;
         end
 
-        // Add pairs, passing an odd last node up unchanged
+        // Add pairs and pass an odd last node up
         for (genvar node = 0; node < level_count(level); node++) begin : g_node
           if (2 * node + 1 < BELOW_COUNT) begin : g_pair
             assign sum[node] = WIDTH'(operand[2*node]) + WIDTH'(operand[2*node+1]);
@@ -115,18 +145,18 @@ module bgt_cancel_filter
     logic signed [PROD_W+LEVELS-1:0] tree_top[1];
 
     assign tree_top = g_level[LEVELS].sum;
-    assign estimate_next[lane] = EST_W'(tree_top[0]) << reg_flt_shift;
+    assign tree_estimate[lane] = EST_W'(tree_top[0]) << reg_flt_shift;
   end
 
+  // Register the estimates
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      estimate_s3 <= '0;
+      flt_estimate_s3 <= '0;
     end else begin
-      estimate_s3 <= estimate_next;
+      flt_estimate_s3 <= tree_estimate;
     end
   end
 
-  assign flt_dfe_estimate = estimate_s3;
+  assign flt_dfe_estimate = flt_estimate_s3;
 
 endmodule
-

@@ -1,1 +1,2 @@
 bgt_next_checker.sv
+bgt_next_route_checker.sv

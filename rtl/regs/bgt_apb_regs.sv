@@ -5,6 +5,7 @@ module bgt_apb_regs
 (
     input  logic                                                           clk,
     input  logic                                                           rst_n,
+    input  logic                                                           rst_ready_n,
     input  logic                                                           psel,
     input  logic                                                           penable,
     input  logic                                                           pwrite,
@@ -179,12 +180,12 @@ module bgt_apb_regs
 
   // Answer nothing while in reset
   assign apb_access = psel && penable;
-  assign pready = rst_n && !apb_stall;
+  assign pready = rst_ready_n && !apb_stall;
   assign pslverr = apb_access && pready && apb_error;
   assign apb_complete = apb_access && pready;
   assign write_ok = apb_complete && pwrite && !apb_error;
 
-  // Configuration registers
+  // Store the port configuration
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_top_port_config <= PORT_CONFIG_RESET;
@@ -204,7 +205,7 @@ module bgt_apb_regs
     end
   end
 
-  // Per-pair registers
+  // Store the per-pair configuration
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair_config
     deskew_t deskew_written;
 
@@ -236,7 +237,7 @@ module bgt_apb_regs
     end
   end
 
-  // Coefficient address and data
+  // Capture the coefficient address and data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coef_unit   <= '0;
@@ -280,15 +281,15 @@ module bgt_apb_regs
       .coef_pair_req       (reg_pair_coef_req)
   );
 
-  // Event counters
+  // Count the events
   bgt_regs_counter #(
       .EVENTS(1)
   ) u_cnt_illegal_phase (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .event_flags(seq_reg_illegal),
-      .clear      (write_ok && (reg_select == SEL_CNT_ILLEGAL_PHASE)),
-      .count      (cnt_illegal_phase)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs_cnt_events(seq_reg_illegal),
+      .regs_cnt_clear (write_ok && (reg_select == SEL_CNT_ILLEGAL_PHASE)),
+      .cnt_regs_count (cnt_illegal_phase)
   );
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair_counters
@@ -299,35 +300,35 @@ module bgt_apb_regs
     bgt_regs_counter #(
         .EVENTS(LANES)
     ) u_cnt_illegal_tx (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .event_flags(pair_reg_events[pair].illegal_tx),
-        .clear      (counter_pair_match && (reg_select == SEL_CNT_ILLEGAL_TX)),
-        .count      (cnt_illegal_tx[pair])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .regs_cnt_events(pair_reg_events[pair].illegal_tx),
+        .regs_cnt_clear (counter_pair_match && (reg_select == SEL_CNT_ILLEGAL_TX)),
+        .cnt_regs_count (cnt_illegal_tx[pair])
     );
 
     bgt_regs_counter #(
         .EVENTS(LANES)
     ) u_cnt_ffe_sat (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .event_flags(pair_reg_events[pair].ffe_sat),
-        .clear      (counter_pair_match && (reg_select == SEL_CNT_FFE_SAT)),
-        .count      (cnt_ffe_sat[pair])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .regs_cnt_events(pair_reg_events[pair].ffe_sat),
+        .regs_cnt_clear (counter_pair_match && (reg_select == SEL_CNT_FFE_SAT)),
+        .cnt_regs_count (cnt_ffe_sat[pair])
     );
 
     bgt_regs_counter #(
         .EVENTS(LANES)
     ) u_cnt_sum_sat (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .event_flags(pair_reg_events[pair].sum_sat),
-        .clear      (counter_pair_match && (reg_select == SEL_CNT_SUM_SAT)),
-        .count      (cnt_sum_sat[pair])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .regs_cnt_events(pair_reg_events[pair].sum_sat),
+        .regs_cnt_clear (counter_pair_match && (reg_select == SEL_CNT_SUM_SAT)),
+        .cnt_regs_count (cnt_sum_sat[pair])
     );
   end
 
-  // Read data
+  // Select the read word
   always_comb begin
     read_word = '0;
     case (reg_select)

@@ -3,89 +3,350 @@
 module bgt_regs_checker
   import bgt_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          psel,
-    input logic                          penable,
-    input logic                          pwrite,
-    input logic         [APB_ADDR_W-1:0] paddr,
-    input logic         [APB_DATA_W-1:0] pwdata,
-    input logic         [APB_STRB_W-1:0] pstrb,
-    input logic         [APB_DATA_W-1:0] prdata,
-    input logic                          pready,
-    input logic                          pslverr,
-    input logic                          coef_issue,
-    input logic                          coef_busy,
-    input logic                          coef_request_read,
-    input logic                          coef_request_load,
-    input pair_config_t [ NUM_PAIRS-1:0] reg_pair_config
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic                                                           psel,
+    input logic                                                           penable,
+    input logic                                                           pwrite,
+    input logic         [APB_ADDR_W-1:0]                                  paddr,
+    input logic         [APB_DATA_W-1:0]                                  pwdata,
+    input logic         [APB_STRB_W-1:0]                                  pstrb,
+    input logic         [APB_DATA_W-1:0]                                  prdata,
+    input logic                                                           pready,
+    input logic                                                           pslverr,
+    input logic                                                           seq_reg_illegal,
+    input pair_events_t [ NUM_PAIRS-1:0]                                  pair_reg_events,
+    input logic         [ NUM_PAIRS-1:0][COEF_SLOTS-1:0][COEF_DATA_W-1:0] pair_reg_coef_rdata,
+    input logic         [APB_DATA_W-1:0]                                  coef_rdata,
+    input coef_req_t                                                      reg_pair_coef_req,
+    input pair_config_t [ NUM_PAIRS-1:0]                                  reg_pair_config
 );
 
-  logic apb_setup;
-  logic apb_access;
-  logic apb_wait;
-  logic request_active;
-  logic [APB_ADDR_W+APB_DATA_W+APB_STRB_W:0] apb_request;
+  localparam int WORD_LSB = 2;
+  localparam int PAIR_STRIDE = 4;
+  localparam int COUNT_MAX = (1 << COUNTER_W) - 1;
 
-  assign apb_setup      = psel && !penable;
-  assign apb_access     = psel && penable;
-  assign apb_wait       = apb_access && !pready;
-  assign request_active = coef_request_read || coef_request_load;
-  assign apb_request    = {paddr, pwrite, pwdata, pstrb};
+  // Register offsets
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = APB_ADDR_W'('h000);
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = APB_ADDR_W'('h004);
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = APB_ADDR_W'('h008);
+  localparam logic [APB_ADDR_W-1:0] ADDR_AFE = APB_ADDR_W'('h00C);
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHAPER = APB_ADDR_W'('h010);
+  localparam logic [APB_ADDR_W-1:0] ADDR_DESKEW = APB_ADDR_W'('h014);
+  localparam logic [APB_ADDR_W-1:0] ADDR_CANCEL_SHIFT = APB_ADDR_W'('h018);
+  localparam logic [APB_ADDR_W-1:0] ADDR_COEF_ADDR = APB_ADDR_W'('h020);
+  localparam logic [APB_ADDR_W-1:0] ADDR_COEF_WDATA = APB_ADDR_W'('h024);
+  localparam logic [APB_ADDR_W-1:0] ADDR_COEF_RDATA = APB_ADDR_W'('h028);
+  localparam logic [APB_ADDR_W-1:0] ADDR_COEF_CMD = APB_ADDR_W'('h02C);
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ILLEGAL_PHASE = APB_ADDR_W'('h030);
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ILLEGAL_TX = APB_ADDR_W'('h040);
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FFE_SAT = APB_ADDR_W'('h050);
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_SUM_SAT = APB_ADDR_W'('h060);
+
+  // COEF_ADDR fields
+  localparam int COEF_TAP_LSB = 0;
+  localparam int COEF_FILTER_LSB = 8;
+  localparam int COEF_PAIR_LSB = 12;
+  localparam int COEF_UNIT_LSB = 16;
+  localparam int COEF_UNIT_W = $bits(coef_unit_e);
+
+  typedef logic [COEF_UNIT_W-1:0] unit_field_t;
+
+  // Tell whether COEF_ADDR names a coefficient
+  function automatic logic names_coefficient(unit_field_t unit, int filter, int tap);
+    case (unit)
+      COEF_UNIT_ECHO: return (filter == 0) && (tap < EC_TAPS);
+      COEF_UNIT_NEXT: return (filter < NEXT_FILTERS) && (tap < NEXT_TAPS);
+      COEF_UNIT_FFE: return (filter == 0) && (tap < FFE_TAPS);
+      COEF_UNIT_DFE: return (filter == 0) && (tap < DFE_TAPS);
+      COEF_UNIT_GAIN: return (filter == 0) && (tap == 0);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Find the read value of a unit and widen it
+  function automatic logic [APB_DATA_W-1:0] read_value(
+      logic [COEF_SLOTS-1:0][COEF_DATA_W-1:0] slots, unit_field_t unit);
+    case (unit)
+      COEF_UNIT_ECHO: return APB_DATA_W'($signed(slots[COEF_SLOT_ECHO]));
+      COEF_UNIT_NEXT: return APB_DATA_W'($signed(slots[COEF_SLOT_NEXT]));
+      COEF_UNIT_FFE: return APB_DATA_W'($signed(slots[COEF_SLOT_FFE]));
+      COEF_UNIT_DFE: return APB_DATA_W'($signed(slots[COEF_SLOT_DFE]));
+      default: return APB_DATA_W'(slots[COEF_SLOT_FFE]);
+    endcase
+  endfunction
+
+  // Add the events of a cycle to a counter
+  function automatic int counted(int count, logic [LANES-1:0] flags, logic clear);
+    int events = $countones(flags);
+    if (clear) return events;
+    return (count + events > COUNT_MAX) ? COUNT_MAX : count + events;
+  endfunction
+
+  logic                                             edge_seen;
+  logic                                             apb_setup;
+  logic                                             apb_access;
+  logic                                             apb_wait;
+  logic                                             apb_complete;
+  logic        [APB_ADDR_W+APB_DATA_W+APB_STRB_W:0] apb_request;
+  logic        [                    APB_ADDR_W-1:0] word_addr;
+  logic        [                    PAIR_IDX_W-1:0] word_pair;
+  coef_cmd_e                                        command;
+  logic                                             command_starts;
+  logic                                             in_illegal_tx;
+  logic                                             in_ffe_sat;
+  logic                                             in_sum_sat;
+  logic                                             addr_mapped;
+  logic                                             counter_addressed;
+  logic                                             addr_read_only;
+  logic                                             addr_names_coefficient;
+  logic                                             error_expected;
+  logic                                             wait_allowed;
+  logic                                             write_done;
+  logic                                             read_done;
+
+  unit_field_t                                      unit_held;
+  logic        [                    PAIR_IDX_W-1:0] pair_held;
+  logic        [                 COEF_FILTER_W-1:0] filter_held;
+  logic        [                    COEF_TAP_W-1:0] tap_held;
+  logic        [                   COEF_DATA_W-1:0] wdata_held;
+  logic                                             command_issued;
+  logic                                             in_c1;
+  logic                                             in_c2;
+  logic                                             read_c1;
+  logic                                             read_c2;
+  unit_field_t                                      unit_c1;
+  logic        [                    PAIR_IDX_W-1:0] pair_c1;
+  logic        [                 COEF_FILTER_W-1:0] filter_c1;
+  logic        [                    COEF_TAP_W-1:0] tap_c1;
+  logic        [                   COEF_DATA_W-1:0] data_c1;
+  unit_field_t                                      unit_c2;
+  logic        [                    PAIR_IDX_W-1:0] pair_c2;
+  logic                                             busy_expected;
+  logic        [                    APB_DATA_W-1:0] rdata_held;
+
+  int                                               count_phase;
+  int                                               count_illegal_tx       [NUM_PAIRS];
+  int                                               count_ffe_sat          [NUM_PAIRS];
+  int                                               count_sum_sat          [NUM_PAIRS];
+  int                                               count_expected;
+  logic                                             clear_phase;
+  logic        [                     NUM_PAIRS-1:0] clear_illegal_tx;
+  logic        [                     NUM_PAIRS-1:0] clear_ffe_sat;
+  logic        [                     NUM_PAIRS-1:0] clear_sum_sat;
+
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    edge_seen <= 1'b1;
+  end
+
+  // Classify the transfer
+  assign apb_setup = psel && !penable;
+  assign apb_access = psel && penable;
+  assign apb_wait = apb_access && !pready;
+  assign apb_complete = apb_access && pready;
+  assign apb_request = {paddr, pwrite, pwdata, pstrb};
+
+  assign word_addr = {paddr[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+  assign word_pair = paddr[WORD_LSB+:PAIR_IDX_W];
+  assign command = coef_cmd_e'(pwdata[$bits(coef_cmd_e)-1:0]);
+  assign command_starts = (command == COEF_CMD_READ) || (command == COEF_CMD_LOAD);
+
+  assign in_illegal_tx = (word_addr >= ADDR_CNT_ILLEGAL_TX) &&
+      (word_addr < ADDR_CNT_ILLEGAL_TX + APB_ADDR_W'(PAIR_STRIDE * NUM_PAIRS));
+  assign in_ffe_sat = (word_addr >= ADDR_CNT_FFE_SAT) &&
+      (word_addr < ADDR_CNT_FFE_SAT + APB_ADDR_W'(PAIR_STRIDE * NUM_PAIRS));
+  assign in_sum_sat = (word_addr >= ADDR_CNT_SUM_SAT) &&
+      (word_addr < ADDR_CNT_SUM_SAT + APB_ADDR_W'(PAIR_STRIDE * NUM_PAIRS));
+
+  always_comb begin
+    case (word_addr)
+      ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_AFE, ADDR_SHAPER, ADDR_DESKEW, ADDR_CANCEL_SHIFT,
+          ADDR_COEF_ADDR, ADDR_COEF_WDATA, ADDR_COEF_RDATA, ADDR_COEF_CMD,
+          ADDR_CNT_ILLEGAL_PHASE:
+      addr_mapped = 1'b1;
+      default: addr_mapped = in_illegal_tx || in_ffe_sat || in_sum_sat;
+    endcase
+  end
+
+  assign addr_read_only = (word_addr == ADDR_ID) || (word_addr == ADDR_STATUS) ||
+      (word_addr == ADDR_COEF_RDATA);
+
+  // Apply the transfer rules
+  assign addr_names_coefficient = names_coefficient(unit_held, int'(filter_held), int'(tap_held));
+
+  assign error_expected = !addr_mapped ||
+      (pwrite && (addr_read_only || (pstrb != '1) ||
+                  ((word_addr == ADDR_COEF_CMD) && command_starts && !addr_names_coefficient)));
+
+  assign wait_allowed = ((word_addr == ADDR_COEF_RDATA) && !pwrite) ||
+      ((word_addr == ADDR_COEF_CMD) && pwrite);
+
+  assign write_done = apb_complete && pwrite && !error_expected;
+  assign read_done = apb_complete && !pwrite && !error_expected;
+  assign command_issued = write_done && (word_addr == ADDR_COEF_CMD) && command_starts;
+
+  // Record COEF_ADDR, COEF_WDATA and the command cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_held   <= '0;
+      pair_held   <= '0;
+      filter_held <= '0;
+      tap_held    <= '0;
+      wdata_held  <= '0;
+      in_c1       <= 1'b0;
+      in_c2       <= 1'b0;
+      read_c1     <= 1'b0;
+      read_c2     <= 1'b0;
+      rdata_held  <= '0;
+    end else begin
+      if (write_done && (word_addr == ADDR_COEF_ADDR)) begin
+        unit_held   <= pwdata[COEF_UNIT_LSB+:COEF_UNIT_W];
+        pair_held   <= pwdata[COEF_PAIR_LSB+:PAIR_IDX_W];
+        filter_held <= pwdata[COEF_FILTER_LSB+:COEF_FILTER_W];
+        tap_held    <= pwdata[COEF_TAP_LSB+:COEF_TAP_W];
+      end
+      if (write_done && (word_addr == ADDR_COEF_WDATA)) begin
+        wdata_held <= pwdata[COEF_DATA_W-1:0];
+      end
+      in_c1   <= command_issued;
+      in_c2   <= in_c1;
+      read_c1 <= command_issued && (command == COEF_CMD_READ);
+      read_c2 <= read_c1;
+      if (command_issued) begin
+        unit_c1   <= unit_held;
+        pair_c1   <= pair_held;
+        filter_c1 <= filter_held;
+        tap_c1    <= tap_held;
+        data_c1   <= wdata_held;
+      end
+      unit_c2 <= unit_c1;
+      pair_c2 <= pair_c1;
+      if (read_c2) begin
+        rdata_held <= read_value(pair_reg_coef_rdata[pair_c2], unit_c2);
+      end
+    end
+  end
+
+  assign busy_expected = in_c1 || in_c2;
+
+  // Count the events of every counter
+  assign clear_phase   = write_done && (word_addr == ADDR_CNT_ILLEGAL_PHASE);
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      clear_illegal_tx[pair] = write_done && in_illegal_tx && (int'(word_pair) == pair);
+      clear_ffe_sat[pair]    = write_done && in_ffe_sat && (int'(word_pair) == pair);
+      clear_sum_sat[pair]    = write_done && in_sum_sat && (int'(word_pair) == pair);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_phase <= 0;
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        count_illegal_tx[pair] <= 0;
+        count_ffe_sat[pair]    <= 0;
+        count_sum_sat[pair]    <= 0;
+      end
+    end else begin
+      count_phase <= counted(count_phase, LANES'(seq_reg_illegal), clear_phase);
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        count_illegal_tx[pair] <= counted(
+            count_illegal_tx[pair], pair_reg_events[pair].illegal_tx, clear_illegal_tx[pair]
+        );
+        count_ffe_sat[pair] <= counted(
+            count_ffe_sat[pair], pair_reg_events[pair].ffe_sat, clear_ffe_sat[pair]
+        );
+        count_sum_sat[pair] <= counted(
+            count_sum_sat[pair], pair_reg_events[pair].sum_sat, clear_sum_sat[pair]
+        );
+      end
+    end
+  end
+
+  // Look up the counter addressed
+  assign counter_addressed = (word_addr == ADDR_CNT_ILLEGAL_PHASE) || in_illegal_tx || in_ffe_sat ||
+      in_sum_sat;
+
+  always_comb begin
+    count_expected = count_phase;
+    if (in_illegal_tx) count_expected = count_illegal_tx[word_pair];
+    if (in_ffe_sat) count_expected = count_ffe_sat[word_pair];
+    if (in_sum_sat) count_expected = count_sum_sat[word_pair];
+  end
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  // Access follows setup
-  a_setup_then_access :
-  assert property (apb_setup |=> apb_access);
+  // Constrain the APB master
+  m_setup_then_access :
+  assume property (apb_setup |=> apb_access);
 
-  a_access_after_setup :
-  assert property (apb_access |-> $past(apb_setup) || $past(apb_wait));
+  m_access_after_setup :
+  assume property (edge_seen && apb_access |-> $past(apb_setup) || $past(apb_wait));
 
-  // Hold the transfer while waiting
-  a_wait_holds :
-  assert property (apb_wait |=> apb_access);
+  m_wait_holds :
+  assume property (apb_wait |=> apb_access);
 
-  a_stable_after_setup :
-  assert property ((apb_setup || apb_wait) |=> $stable(apb_request));
+  m_stable_after_setup :
+  assume property ((apb_setup || apb_wait) |=> $stable(apb_request));
 
-  // Error and read data only on completion
-  a_slverr_with_ready :
-  assert property (pslverr |-> apb_access && pready);
+  // Wait only on COEF_RDATA reads and COEF_CMD writes while BUSY
+  a_wait_allowed :
+  assert property (edge_seen && apb_wait |-> wait_allowed && busy_expected);
+
+  a_wait_while_busy :
+  assert property (edge_seen && apb_access && wait_allowed && busy_expected |-> !pready);
+
+  // Answer nothing in reset
+  a_ready_low_in_reset :
+  assert property (disable iff (1'b0) edge_seen && !rst_n |-> !pready);
+
+  // Fail exactly the transfers the rules name
+  a_error_rule :
+  assert property (edge_seen && apb_complete |-> pslverr == error_expected);
+
+  a_error_on_completion :
+  assert property (pslverr |-> apb_complete);
 
   a_prdata_zero :
-  assert property (apb_access && pready && (pwrite || pslverr) |-> prdata == '0);
+  assert property (apb_complete && (pwrite || pslverr) |-> prdata == '0);
 
-  // No transfer completes in reset
-  always_comb begin
-    a_ready_low_in_reset : assert (rst_n || !pready);
-  end
+  // Pulse the request in C1 with the values captured in C0
+  a_request_read :
+  assert property (edge_seen |-> reg_pair_coef_req.read == read_c1);
 
-  // Wait states only while busy
-  a_wait_only_busy :
-  assert property (apb_wait |-> coef_busy);
+  a_request_load :
+  assert property (edge_seen |-> reg_pair_coef_req.load == (in_c1 && !read_c1));
 
-  // BUSY lasts two cycles after a command
-  a_busy_after_issue :
-  assert property (coef_issue |=> coef_busy ##1 coef_busy ##1 !coef_busy);
+  a_request_fields :
+  assert property (edge_seen && in_c1 |->
+                   (reg_pair_coef_req.unit == coef_unit_e'(unit_c1)) &&
+                   (reg_pair_coef_req.pair == pair_c1) && (reg_pair_coef_req.filter == filter_c1) &&
+                   (reg_pair_coef_req.tap == tap_c1) && (reg_pair_coef_req.data == data_c1));
 
-  a_busy_cause :
-  assert property ($rose(coef_busy) |-> $past(coef_issue));
+  // Show BUSY in C1 and C2
+  a_busy_read :
+  assert property (edge_seen && read_done && (word_addr == ADDR_COEF_CMD) |->
+                   prdata == APB_DATA_W'(busy_expected));
 
-  // Request is a one-hot pulse
-  a_request_onehot :
-  assert property (!(coef_request_read && coef_request_load));
+  // Change COEF_RDATA only at the end of C2 of a READ
+  a_rdata_stable :
+  assert property (edge_seen && !read_c2 |=> $stable(coef_rdata));
 
-  a_request_pulse :
-  assert property (request_active |=> !request_active);
+  a_rdata_read :
+  assert property (edge_seen && read_done && (word_addr == ADDR_COEF_RDATA) |->
+                   prdata == rdata_held);
 
-  a_request_cause :
-  assert property (request_active == $past(coef_issue));
+  // Read every counter as counted
+  a_counter_read :
+  assert property (edge_seen && read_done && counter_addressed |-> int'(prdata) == count_expected);
 
-  // Stored delays stay in range
+  // Keep stored delays in range
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
     a_deskew_max :
     assert property (reg_pair_config[pair].deskew <= deskew_t'(DESKEW_MAX));
@@ -94,20 +355,21 @@ module bgt_regs_checker
 endmodule
 
 bind bgt_apb_regs bgt_regs_checker u_regs_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .psel             (psel),
-    .penable          (penable),
-    .pwrite           (pwrite),
-    .paddr            (paddr),
-    .pwdata           (pwdata),
-    .pstrb            (pstrb),
-    .prdata           (prdata),
-    .pready           (pready),
-    .pslverr          (pslverr),
-    .coef_issue       (coef_issue),
-    .coef_busy        (coef_busy),
-    .coef_request_read(reg_pair_coef_req.read),
-    .coef_request_load(reg_pair_coef_req.load),
-    .reg_pair_config  (reg_pair_config)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .psel               (psel),
+    .penable            (penable),
+    .pwrite             (pwrite),
+    .paddr              (paddr),
+    .pwdata             (pwdata),
+    .pstrb              (pstrb),
+    .prdata             (prdata),
+    .pready             (pready),
+    .pslverr            (pslverr),
+    .seq_reg_illegal    (seq_reg_illegal),
+    .pair_reg_events    (pair_reg_events),
+    .pair_reg_coef_rdata(pair_reg_coef_rdata),
+    .coef_rdata         (coef_rdata),
+    .reg_pair_coef_req  (reg_pair_coef_req),
+    .reg_pair_config    (reg_pair_config)
 );

@@ -2,9 +2,7 @@
 
 module bgt_regs_coef_access
   import bgt_pkg::*;
-#(
-    localparam int SLOT_W = $clog2(COEF_SLOTS)
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic regs_coef_issue,
@@ -21,20 +19,14 @@ module bgt_regs_coef_access
     output coef_req_t coef_pair_req
 );
 
-  // Read value slots of a pair
-  localparam logic [SLOT_W-1:0] SLOT_ECHO = SLOT_W'(0);
-  localparam logic [SLOT_W-1:0] SLOT_NEXT = SLOT_W'(1);
-  localparam logic [SLOT_W-1:0] SLOT_FFE = SLOT_W'(2);
-  localparam logic [SLOT_W-1:0] SLOT_DFE = SLOT_W'(3);
-
-  logic                   filter_zero;
-  logic [     SLOT_W-1:0] issue_slot;
-  logic                   request_active_s1;
-  logic [ PAIR_IDX_W-1:0] read_pair_s1;
-  logic [     SLOT_W-1:0] read_slot_s1;
-  logic                   read_select_s2;
-  logic                   busy_s2;
-  logic [COEF_DATA_W-1:0] read_value_s2;
+  logic                         filter_zero;
+  coef_slot_e                   issue_slot;
+  logic                         request_active_s1;
+  logic       [ PAIR_IDX_W-1:0] read_pair_s1;
+  coef_slot_e                   read_slot_s1;
+  logic                         read_select_s2;
+  logic                         busy_s2;
+  logic       [COEF_DATA_W-1:0] read_value_s2;
 
   // Check the address against the unit sizes
   assign filter_zero = (regs_coef_filter == '0);
@@ -55,10 +47,10 @@ module bgt_regs_coef_access
   // Map the unit to its read slot
   always_comb begin
     case (regs_coef_unit)
-      COEF_UNIT_ECHO: issue_slot = SLOT_ECHO;
-      COEF_UNIT_NEXT: issue_slot = SLOT_NEXT;
-      COEF_UNIT_DFE: issue_slot = SLOT_DFE;
-      default: issue_slot = SLOT_FFE;
+      COEF_UNIT_ECHO: issue_slot = COEF_SLOT_ECHO;
+      COEF_UNIT_NEXT: issue_slot = COEF_SLOT_NEXT;
+      COEF_UNIT_DFE: issue_slot = COEF_SLOT_DFE;
+      default: issue_slot = COEF_SLOT_FFE;
     endcase
   end
 
@@ -82,7 +74,7 @@ module bgt_regs_coef_access
       coef_pair_req.tap    <= '0;
       coef_pair_req.data   <= '0;
       read_pair_s1         <= '0;
-      read_slot_s1         <= '0;
+      read_slot_s1         <= COEF_SLOT_ECHO;
     end else if (regs_coef_issue) begin
       coef_pair_req.unit   <= coef_unit_e'(regs_coef_unit);
       coef_pair_req.pair   <= regs_coef_pair;

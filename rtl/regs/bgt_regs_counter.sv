@@ -9,9 +9,9 @@ module bgt_regs_counter
 ) (
     input  logic              clk,
     input  logic              rst_n,
-    input  logic [EVENTS-1:0] event_flags,
-    input  logic              clear,
-    output logic [ WIDTH-1:0] count
+    input  logic [EVENTS-1:0] regs_cnt_events,
+    input  logic              regs_cnt_clear,
+    output logic [ WIDTH-1:0] cnt_regs_count
 );
 
   logic [EVENTS_W-1:0] event_total;
@@ -23,16 +23,16 @@ module bgt_regs_counter
   always_comb begin
     event_total = '0;
     for (int index = 0; index < EVENTS; index++) begin
-      event_total = event_total + EVENTS_W'(event_flags[index]);
+      event_total = event_total + EVENTS_W'(regs_cnt_events[index]);
     end
   end
 
-  // Stop at the top value
-  assign count_sum = {1'b0, count} + (WIDTH + 1)'(event_total);
+  // Add them to the count
+  assign count_sum = {1'b0, cnt_regs_count} + (WIDTH + 1)'(event_total);
 
-  // A clear keeps the events of its own cycle
+  // Restart from this cycle's events on a clear, else stop at the top
   always_comb begin
-    if (clear) begin
+    if (regs_cnt_clear) begin
       count_next = WIDTH'(event_total);
     end else if (count_sum[WIDTH]) begin
       count_next = '1;
@@ -41,13 +41,14 @@ module bgt_regs_counter
     end
   end
 
-  assign count_load = clear || (event_flags != '0);
+  // Load only on events or a clear
+  assign count_load = regs_cnt_clear || (regs_cnt_events != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count <= '0;
+      cnt_regs_count <= '0;
     end else if (count_load) begin
-      count <= count_next;
+      cnt_regs_count <= count_next;
     end
   end
 

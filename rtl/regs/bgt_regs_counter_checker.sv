@@ -1,47 +1,52 @@
 // Event counter checker
 
-module bgt_regs_counter_checker #(
-    parameter  int WIDTH    = 16,
-    parameter  int EVENTS   = 2,
-    localparam int EVENTS_W = $clog2(EVENTS + 1)
+module bgt_regs_counter_checker
+  import bgt_pkg::*;
+#(
+    parameter int WIDTH  = COUNTER_W,
+    parameter int EVENTS = LANES
 ) (
     input logic              clk,
     input logic              rst_n,
-    input logic [EVENTS-1:0] event_flags,
-    input logic              clear,
-    input logic [ WIDTH-1:0] count
+    input logic [EVENTS-1:0] regs_cnt_events,
+    input logic              regs_cnt_clear,
+    input logic [ WIDTH-1:0] cnt_regs_count
 );
 
-  logic [EVENTS_W-1:0] event_total;
-  logic [     WIDTH:0] count_sum;
-  logic [   WIDTH-1:0] count_expected;
+  localparam int COUNT_MAX = (1 << WIDTH) - 1;
 
-  always_comb begin
-    event_total = '0;
-    for (int index = 0; index < EVENTS; index++) begin
-      event_total = event_total + EVENTS_W'(event_flags[index]);
-    end
+  logic edge_seen;
+  int   events_now;
+  int   count_now;
+  int   count_stepped;
+
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    edge_seen <= 1'b1;
   end
 
-  // Compute the next count without a clear
-  assign count_sum = {1'b0, count} + (WIDTH + 1)'(event_total);
-  assign count_expected = count_sum[WIDTH] ? '1 : count_sum[WIDTH-1:0];
+  // Add this cycle's events, stopping at the top value
+  assign events_now    = $countones(regs_cnt_events);
+  assign count_now     = int'(cnt_regs_count);
+  assign count_stepped = (count_now + events_now > COUNT_MAX) ? COUNT_MAX : count_now + events_now;
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  // Never wrap
-  a_no_wrap :
-  assert property (!clear |=> count >= $past(count));
-
+  // Count every event and stop at the top
   a_count_step :
-  assert property (!clear |=> count == $past(count_expected));
+  assert property (edge_seen && !regs_cnt_clear |=> int'(cnt_regs_count) == $past(count_stepped));
 
-  // Clear keeps the events of its cycle
+  // Keep the events of a clearing cycle
   a_clear_keeps_events :
-  assert property (clear |=> count == WIDTH'($past(event_total)));
+  assert property (edge_seen && regs_cnt_clear |=> int'(cnt_regs_count) == $past(events_now));
+
+  // Start from zero after reset
+  a_reset_zero :
+  assert property (edge_seen && $rose(rst_n) |-> cnt_regs_count == '0);
 
 endmodule
 
@@ -49,9 +54,9 @@ bind bgt_regs_counter bgt_regs_counter_checker #(
     .WIDTH (WIDTH),
     .EVENTS(EVENTS)
 ) u_counter_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .event_flags(event_flags),
-    .clear      (clear),
-    .count      (count)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .regs_cnt_events(regs_cnt_events),
+    .regs_cnt_clear (regs_cnt_clear),
+    .cnt_regs_count (cnt_regs_count)
 );

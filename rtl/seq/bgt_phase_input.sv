@@ -15,7 +15,7 @@ module bgt_phase_input
   logic phase_legal;
   logic role_load;
 
-  // Codes 4 to 7 are illegal
+  // Refuse codes 4 to 7
   assign phase_legal = !ctl_seq_phase[PHASE_CODE_W-1];
 
   // Follow the port role while idle

@@ -23,15 +23,15 @@ module bgt_seq_checker
 
   default disable iff (!rst_n);
 
-  // Illegal codes keep the phase
+  // Keep the phase on an illegal code
   a_illegal_event :
   assert property (port_illegal |=> seq_reg_illegal && $stable(seq_phase));
 
-  // Legal codes load the phase
+  // Load a legal code
   a_legal_load :
   assert property (!port_illegal |=> !seq_reg_illegal && (seq_phase == $past(port_phase)));
 
-  // Role follows the port only while idle
+  // Follow the port role only while idle
   a_role_held :
   assert property (seq_phase != PHASE_IDLE |=> $stable(seq_role));
 

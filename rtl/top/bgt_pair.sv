@@ -7,28 +7,23 @@ module bgt_pair
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
-    input  adc_sample_t  [        LANES-1:0]                    adc_pair_sample,
-    input  logic         [        LANES-1:0][       CODE_W-1:0] pcs_pair_code,
-    input  logic         [SHAPER_MAIN_W-1:0]                    reg_pair_shaper_main,
-    input  logic signed  [SHAPER_POST_W-1:0]                    reg_pair_shaper_post,
+    input  adc_sample_t  [        LANES-1:0]                    adc_ffe_sample,
+    input  logic         [        LANES-1:0][       CODE_W-1:0] pcs_txh_code,
+    input  logic         [SHAPER_MAIN_W-1:0]                    reg_txh_shaper_main,
+    input  logic signed  [SHAPER_POST_W-1:0]                    reg_txh_shaper_post,
     input  pair_config_t                                        reg_pair_config,
-    input  logic                                                reg_pair_training,
+    input  logic                                                top_dfe_training,
     input  coef_req_t                                           reg_pair_coef_req,
-    input  pam_code_t    [ NEXT_FILTERS-1:0][TX_HIST_DEPTH-1:0] top_nx_hist,
-    output pam_code_t    [TX_HIST_DEPTH-1:0]                    txh_top_hist,
-    output dac_word_t    [        LANES-1:0]                    txh_top_dac_word,
-    output soft_symbol_t [        LANES-1:0]                    dsk_top_soft,
-    output pam_code_t    [        LANES-1:0]                    dsk_top_decision,
+    input  pam_code_t    [ NEXT_FILTERS-1:0][TX_HIST_DEPTH-1:0] txh_nx_hist,
+    output pam_code_t    [TX_HIST_DEPTH-1:0]                    txh_cancel_hist,
+    output dac_word_t    [        LANES-1:0]                    txh_dac_word,
+    output soft_symbol_t [        LANES-1:0]                    dsk_pcs_soft,
+    output pam_code_t    [        LANES-1:0]                    dsk_pcs_decision,
     output pair_events_t                                        pair_reg_events,
     output logic         [   COEF_SLOTS-1:0][  COEF_DATA_W-1:0] pair_reg_coef_rdata
 );
 
-  localparam int SLOT_ECHO = 0;
-  localparam int SLOT_NEXT = 1;
-  localparam int SLOT_FFE = 2;
-  localparam int SLOT_DFE = 3;
-
-  logic                       request_here;
+  logic                       reg_pair_match;
   coef_req_t                  reg_ec_coef_req;
   coef_req_t                  reg_nx_coef_req;
   coef_req_t                  reg_ffe_coef_req;
@@ -47,89 +42,89 @@ module bgt_pair
   logic                       unused_lms_outputs;
 
   // Pass on only the requests for this pair and unit
-  assign request_here = (reg_pair_coef_req.pair == PAIR_IDX_W'(PAIR));
+  assign reg_pair_match = (reg_pair_coef_req.pair == PAIR_IDX_W'(PAIR));
 
   always_comb begin
     reg_ec_coef_req = reg_pair_coef_req;
-    reg_ec_coef_req.read  = reg_pair_coef_req.read && request_here &&
+    reg_ec_coef_req.read  = reg_pair_coef_req.read && reg_pair_match &&
         (reg_pair_coef_req.unit == COEF_UNIT_ECHO);
-    reg_ec_coef_req.load  = reg_pair_coef_req.load && request_here &&
+    reg_ec_coef_req.load  = reg_pair_coef_req.load && reg_pair_match &&
         (reg_pair_coef_req.unit == COEF_UNIT_ECHO);
 
     reg_nx_coef_req = reg_pair_coef_req;
-    reg_nx_coef_req.read  = reg_pair_coef_req.read && request_here &&
+    reg_nx_coef_req.read  = reg_pair_coef_req.read && reg_pair_match &&
         (reg_pair_coef_req.unit == COEF_UNIT_NEXT);
-    reg_nx_coef_req.load  = reg_pair_coef_req.load && request_here &&
+    reg_nx_coef_req.load  = reg_pair_coef_req.load && reg_pair_match &&
         (reg_pair_coef_req.unit == COEF_UNIT_NEXT);
 
     reg_ffe_coef_req = reg_pair_coef_req;
-    reg_ffe_coef_req.read = reg_pair_coef_req.read && request_here &&
+    reg_ffe_coef_req.read = reg_pair_coef_req.read && reg_pair_match &&
         ((reg_pair_coef_req.unit == COEF_UNIT_FFE) || (reg_pair_coef_req.unit == COEF_UNIT_GAIN));
-    reg_ffe_coef_req.load = reg_pair_coef_req.load && request_here &&
+    reg_ffe_coef_req.load = reg_pair_coef_req.load && reg_pair_match &&
         ((reg_pair_coef_req.unit == COEF_UNIT_FFE) || (reg_pair_coef_req.unit == COEF_UNIT_GAIN));
 
     reg_dfe_coef_req = reg_pair_coef_req;
-    reg_dfe_coef_req.read = reg_pair_coef_req.read && request_here &&
+    reg_dfe_coef_req.read = reg_pair_coef_req.read && reg_pair_match &&
         (reg_pair_coef_req.unit == COEF_UNIT_DFE);
-    reg_dfe_coef_req.load = reg_pair_coef_req.load && request_here &&
+    reg_dfe_coef_req.load = reg_pair_coef_req.load && reg_pair_match &&
         (reg_pair_coef_req.unit == COEF_UNIT_DFE);
   end
 
-  // TX check, shaper and history
+  // Check, shape and record the TX codes
   bgt_tx_history u_tx_history (
       .clk                (clk),
       .rst_n              (rst_n),
-      .pcs_txh_code       (pcs_pair_code),
-      .reg_txh_shaper_main(reg_pair_shaper_main),
-      .reg_txh_shaper_post(reg_pair_shaper_post),
-      .txh_cancel_hist    (txh_top_hist),
-      .txh_dac_word       (txh_top_dac_word),
+      .pcs_txh_code       (pcs_txh_code),
+      .reg_txh_shaper_main(reg_txh_shaper_main),
+      .reg_txh_shaper_post(reg_txh_shaper_post),
+      .txh_cancel_hist    (txh_cancel_hist),
+      .txh_dac_word       (txh_dac_word),
       .txh_reg_illegal    (txh_reg_illegal)
   );
 
-  // Feed-forward equalizer and gain trim
+  // Equalize and trim the gain
   bgt_ffe u_ffe (
       .clk               (clk),
       .rst_n             (rst_n),
-      .adc_ffe_sample    (adc_pair_sample),
+      .adc_ffe_sample    (adc_ffe_sample),
       .reg_ffe_coef_req  (reg_ffe_coef_req),
-      .ffe_reg_coef_rdata(pair_reg_coef_rdata[SLOT_FFE]),
+      .ffe_reg_coef_rdata(pair_reg_coef_rdata[COEF_SLOT_FFE]),
       .ffe_dfe_out       (ffe_dfe_out),
       .ffe_reg_sat       (ffe_reg_sat)
   );
 
-  // Echo canceller on the pair history
+  // Estimate the echo
   bgt_echo_canceller u_echo_canceller (
       .clk              (clk),
       .rst_n            (rst_n),
-      .txh_ec_hist      (txh_top_hist),
+      .txh_ec_hist      (txh_cancel_hist),
       .reg_ec_shift     (reg_pair_config.echo_shift),
       .reg_ec_coef_req  (reg_ec_coef_req),
-      .ec_reg_coef_rdata(pair_reg_coef_rdata[SLOT_ECHO]),
+      .ec_reg_coef_rdata(pair_reg_coef_rdata[COEF_SLOT_ECHO]),
       .ec_dfe_estimate  (ec_dfe_estimate)
   );
 
-  // NEXT canceller on the other three histories
+  // Estimate the NEXT from the other pairs
   bgt_next_canceller u_next_canceller (
       .clk              (clk),
       .rst_n            (rst_n),
-      .txh_nx_hist      (top_nx_hist),
+      .txh_nx_hist      (txh_nx_hist),
       .reg_nx_shift     (reg_pair_config.next_shift),
       .reg_nx_coef_req  (reg_nx_coef_req),
-      .nx_reg_coef_rdata(pair_reg_coef_rdata[SLOT_NEXT]),
+      .nx_reg_coef_rdata(pair_reg_coef_rdata[COEF_SLOT_NEXT]),
       .nx_dfe_estimate  (nx_dfe_estimate)
   );
 
-  // Canceller sum, DFE and slicer
+  // Sum, equalize and slice
   bgt_dfe_slicer u_dfe_slicer (
       .clk               (clk),
       .rst_n             (rst_n),
       .ffe_dfe_out       (ffe_dfe_out),
       .ec_dfe_estimate   (ec_dfe_estimate),
       .nx_dfe_estimate   (nx_dfe_estimate),
-      .reg_dfe_training  (reg_pair_training),
+      .reg_dfe_training  (top_dfe_training),
       .reg_dfe_coef_req  (reg_dfe_coef_req),
-      .dfe_reg_coef_rdata(pair_reg_coef_rdata[SLOT_DFE]),
+      .dfe_reg_coef_rdata(pair_reg_coef_rdata[COEF_SLOT_DFE]),
       .dfe_dsk_soft      (dfe_dsk_soft),
       .dfe_dsk_decision  (dfe_dsk_decision),
       .dfe_lms_error     (dfe_lms_error),
@@ -137,15 +132,15 @@ module bgt_pair
       .dfe_reg_sat       (dfe_reg_sat)
   );
 
-  // Deskew
+  // Delay by the pair skew
   bgt_deskew u_deskew (
       .clk             (clk),
       .rst_n           (rst_n),
       .dfe_dsk_soft    (dfe_dsk_soft),
       .dfe_dsk_decision(dfe_dsk_decision),
       .reg_dsk_delay   (reg_pair_config.deskew),
-      .dsk_pcs_soft    (dsk_top_soft),
-      .dsk_pcs_decision(dsk_top_decision)
+      .dsk_pcs_soft    (dsk_pcs_soft),
+      .dsk_pcs_decision(dsk_pcs_decision)
   );
 
   // Collect the event flags
@@ -153,7 +148,7 @@ module bgt_pair
   assign pair_reg_events.ffe_sat    = ffe_reg_sat;
   assign pair_reg_events.sum_sat    = dfe_reg_sat;
 
-  // The slicer error and residual have no load until the LMS engines exist
+  // Tie off the slicer error and residual until the LMS engines exist
   assign unused_lms_outputs = ^{dfe_lms_error, dfe_lms_residual};
 
 endmodule

@@ -3,28 +3,43 @@
 module bgt_top_checker
   import bgt_pkg::*;
 (
-    input logic                                                  clk,
-    input logic                                                  rst_sync_n,
-    input logic         [  NUM_PAIRS-1:0][LANES-1:0][ DAC_W-1:0] dsp_dac_word,
-    input logic         [  NUM_PAIRS-1:0][LANES-1:0][SOFT_W-1:0] dsp_dec_soft,
-    input logic         [  NUM_PAIRS-1:0][LANES-1:0][CODE_W-1:0] dsp_dec_symbol,
-    input logic                                                  dsp_dec_valid,
-    input logic         [AFE_PHASE_W-1:0]                        dsp_afe_phase,
-    input logic         [ AFE_GAIN_W-1:0]                        dsp_afe_gain,
-    input logic                                                  dsp_ctl_loc_rcvr_status,
-    input afe_phase_t                                            reg_afe_phase,
-    input afe_gain_t                                             reg_afe_gain,
-    input slicer_mode_e                                          reg_slicer_mode,
-    input phase_e                                                seq_phase,
-    input logic                                                  reg_pair_training
+    input logic                                                 clk,
+    input logic                                                 rst_sync_n,
+    input logic       [   NUM_PAIRS-1:0][LANES-1:0][ DAC_W-1:0] dsp_dac_word,
+    input logic       [   NUM_PAIRS-1:0][LANES-1:0][SOFT_W-1:0] dsp_dec_soft,
+    input logic       [   NUM_PAIRS-1:0][LANES-1:0][CODE_W-1:0] dsp_dec_symbol,
+    input logic                                                 dsp_dec_valid,
+    input logic       [ AFE_PHASE_W-1:0]                        dsp_afe_phase,
+    input logic       [  AFE_GAIN_W-1:0]                        dsp_afe_gain,
+    input logic                                                 dsp_ctl_loc_rcvr_status,
+    input logic       [PHASE_CODE_W-1:0]                        ctl_dsp_phase,
+    input logic                                                 psel,
+    input logic                                                 penable,
+    input logic                                                 pwrite,
+    input logic       [  APB_ADDR_W-1:0]                        paddr,
+    input logic       [  APB_DATA_W-1:0]                        pwdata,
+    input logic       [  APB_STRB_W-1:0]                        pstrb,
+    input logic                                                 pready,
+    input afe_phase_t                                           reg_afe_phase,
+    input afe_gain_t                                            reg_afe_gain,
+    input logic                                                 top_dfe_training
 );
 
-  logic                              edge_seen;
-  logic                              sync_previous;
-  logic                              reset_released;
-  logic [AFE_PHASE_W+AFE_GAIN_W-1:0] afe_previous;
-  logic                              training_expected;
-  logic                              outputs_quiet;
+  localparam int WORD_LSB = 2;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = APB_ADDR_W'('h004);
+  localparam int PHASE_LEGAL_CODES = 4;
+
+  logic                                      edge_seen;
+  logic                                      sync_previous;
+  logic                                      reset_released;
+  logic         [AFE_PHASE_W+AFE_GAIN_W-1:0] afe_previous;
+  logic                                      ctrl_written;
+  phase_e                                    phase_held;
+  slicer_mode_e                              mode_held;
+  logic                                      mode_follows_phase;
+  logic                                      phase_trains;
+  logic                                      training_expected;
+  logic                                      outputs_quiet;
 
   // Keep the previous cycle of reset and AFE register
   initial edge_seen = 1'b0;
@@ -37,18 +52,33 @@ module bgt_top_checker
 
   assign reset_released = rst_sync_n && !sync_previous;
 
-  always_comb begin
-    case (reg_slicer_mode)
-      SLICER_TRAINING: training_expected = 1'b1;
-      SLICER_PAM5: training_expected = 1'b0;
-      default: training_expected = (seq_phase == PHASE_SILENT) || (seq_phase == PHASE_TRAINING);
-    endcase
+  // Record the held phase and CTRL.SLICER_MODE from the ports
+  assign ctrl_written = psel && penable && pready && pwrite && (pstrb == '1) &&
+      (paddr[APB_ADDR_W-1:WORD_LSB] == ADDR_CTRL[APB_ADDR_W-1:WORD_LSB]);
+
+  always @(posedge clk) begin
+    if (!rst_sync_n) begin
+      phase_held <= PHASE_IDLE;
+      mode_held  <= SLICER_BY_PHASE;
+    end else begin
+      if (int'(ctl_dsp_phase) < PHASE_LEGAL_CODES) begin
+        phase_held <= phase_e'(ctl_dsp_phase[$bits(phase_e)-1:0]);
+      end
+      if (ctrl_written) begin
+        mode_held <= slicer_mode_e'(pwdata[$bits(slicer_mode_e)-1:0]);
+      end
+    end
   end
+
+  // Train in SILENT and TRAINING unless CTRL forces a set
+  assign mode_follows_phase = (mode_held == SLICER_BY_PHASE) || (mode_held == SLICER_RESERVED);
+  assign phase_trains = (phase_held == PHASE_SILENT) || (phase_held == PHASE_TRAINING);
+  assign training_expected = (mode_held == SLICER_TRAINING) || (mode_follows_phase && phase_trains);
 
   default clocking @(posedge clk);
   endclocking
 
-  // RX valid rises in cycle 10 and stays high
+  // Raise RX valid in cycle 10 and hold it
   a_valid_rise :
   assert property (disable iff (!rst_sync_n)
                    reset_released |-> !dsp_dec_valid [* RX_LATENCY] ##1 dsp_dec_valid);
@@ -56,7 +86,7 @@ module bgt_top_checker
   a_valid_stays :
   assert property (disable iff (!rst_sync_n) dsp_dec_valid |=> dsp_dec_valid);
 
-  // Quiet outputs in reset
+  // Keep the outputs quiet in reset
   assign outputs_quiet = !dsp_dec_valid && (dsp_dac_word == '0) && (dsp_dec_soft == '0) &&
       (dsp_dec_symbol == '0) && !dsp_ctl_loc_rcvr_status;
 
@@ -68,13 +98,13 @@ module bgt_top_checker
   a_loc_rcvr_low :
   assert property (edge_seen |-> !dsp_ctl_loc_rcvr_status);
 
-  // AFE outputs follow the register one cycle later, also in reset
+  // Follow the AFE register one cycle later, also in reset
   a_afe_follows :
   assert property (edge_seen |-> {dsp_afe_phase, dsp_afe_gain} == afe_previous);
 
-  // Slicer set
+  // Select the slicer set from the port phase and CTRL
   a_training_select :
-  assert property (reg_pair_training == training_expected);
+  assert property (disable iff (!rst_sync_n) edge_seen |-> top_dfe_training == training_expected);
 
 endmodule
 
@@ -88,9 +118,15 @@ bind bgt_top bgt_top_checker u_top_checker (
     .dsp_afe_phase          (dsp_afe_phase),
     .dsp_afe_gain           (dsp_afe_gain),
     .dsp_ctl_loc_rcvr_status(dsp_ctl_loc_rcvr_status),
+    .ctl_dsp_phase          (ctl_dsp_phase),
+    .psel                   (psel),
+    .penable                (penable),
+    .pwrite                 (pwrite),
+    .paddr                  (paddr),
+    .pwdata                 (pwdata),
+    .pstrb                  (pstrb),
+    .pready                 (pready),
     .reg_afe_phase          (reg_top_port_config.afe_phase),
     .reg_afe_gain           (reg_top_port_config.afe_gain),
-    .reg_slicer_mode        (reg_top_port_config.slicer_mode),
-    .seq_phase              (seq_phase),
-    .reg_pair_training      (reg_pair_training)
+    .top_dfe_training       (top_dfe_training)
 );

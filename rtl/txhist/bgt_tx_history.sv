@@ -16,7 +16,7 @@ module bgt_tx_history
 );
 
   localparam int TAP_W = SHAPER_MAIN_W + 1;
-  localparam pam_code_t CODE_MAX = 2;
+  localparam pam_code_t CODE_LIMIT = pam_code_t'(CODE_MAX);
 
   // The shaper reads h[2] in the cycle after the codes arrive
   if (HIST_DEPTH < LANES + 1) begin : g_depth_check
@@ -29,9 +29,9 @@ module bgt_tx_history
   logic        [     LANES-1:0] pcs_txh_illegal;
   pam_code_t   [HIST_DEPTH-1:0] txh_hist_s1;
   logic        [     LANES-1:0] txh_illegal_s1;
-  shaper_tap_t                  shaper_main;
-  shaper_tap_t                  shaper_post;
-  dac_word_t   [     LANES-1:0] shaper_dac_word;
+  shaper_tap_t                  reg_txh_main_tap;
+  shaper_tap_t                  reg_txh_post_tap;
+  dac_word_t   [     LANES-1:0] hist_dac_word;
   dac_word_t   [     LANES-1:0] txh_dac_word_s2;
 
   // Multiply a tap by a PAM5 code
@@ -50,15 +50,15 @@ module bgt_tx_history
   // Check the port codes
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      pcs_txh_illegal[lane] = pam_code_t'(pcs_txh_code[lane]) > CODE_MAX ||
-          pam_code_t'(pcs_txh_code[lane]) < -CODE_MAX;
+      pcs_txh_illegal[lane] = pam_code_t'(pcs_txh_code[lane]) > CODE_LIMIT ||
+          pam_code_t'(pcs_txh_code[lane]) < -CODE_LIMIT;
       pcs_txh_checked[lane] = pcs_txh_illegal[lane] ? '0 : pam_code_t'(pcs_txh_code[lane]);
     end
   end
 
-  // Shift the history by one symbol pair. The checked port codes go straight
-  // into h[1] and h[0], which act as the input register, because h[j] = t[2q-1-j]
-  // leaves no cycle for a separate raw-code register.
+  // Shift the history by one symbol pair. The checked codes are written straight
+  // into h[1] and h[0], because h[j] = t[2q-1-j] leaves no cycle for an input
+  // register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txh_hist_s1    <= '0;
@@ -75,21 +75,22 @@ module bgt_tx_history
   end
 
   // Shape the DAC words
-  assign shaper_main = shaper_tap_t'({1'b0, reg_txh_shaper_main});
-  assign shaper_post = shaper_tap_t'(reg_txh_shaper_post);
+  assign reg_txh_main_tap = shaper_tap_t'({1'b0, reg_txh_shaper_main});
+  assign reg_txh_post_tap = shaper_tap_t'(reg_txh_shaper_post);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      shaper_dac_word[lane] = select_multiple(txh_hist_s1[LANES-1-lane], shaper_main) +
-          select_multiple(txh_hist_s1[LANES-lane], shaper_post);
+      hist_dac_word[lane] = select_multiple(txh_hist_s1[LANES-1-lane], reg_txh_main_tap) +
+          select_multiple(txh_hist_s1[LANES-lane], reg_txh_post_tap);
     end
   end
 
+  // Register the DAC words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txh_dac_word_s2 <= '0;
     end else begin
-      txh_dac_word_s2 <= shaper_dac_word;
+      txh_dac_word_s2 <= hist_dac_word;
     end
   end
 

@@ -15,13 +15,11 @@ module bgt_txhist_checker
     input logic        [        LANES-1:0]             txh_reg_illegal
 );
 
-  localparam int CODE_MAX = 2;
   localparam int DAC_BOUND = CODE_MAX * ((1 << SHAPER_MAIN_W) - 1) +
       CODE_MAX * (1 << (SHAPER_POST_W - 1));
 
-  // Keep derived values at module level and in held registers, because $past()
-  // of a variable declared inside a generate block is stale in Verilator 5.052.
-  // The held registers reset like the design, so no check needs $past(rst_n).
+  // Hold last cycle's expected values in registers that reset like the design.
+  // $past() of a signal declared in a generate block is stale in Verilator 5.052.
   int        checked_code[     LANES];
   logic      illegal_code[     LANES];
   int        dac_expected[     LANES];
@@ -29,6 +27,15 @@ module bgt_txhist_checker
   logic      illegal_held[     LANES];
   int        dac_held    [     LANES];
   pam_code_t hist_held   [HIST_DEPTH];
+  logic      edge_seen;
+
+  // Skip the first edge after power-up. A reset that is already low then gives
+  // no falling edge, so the flops take it only at that edge.
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    edge_seen <= 1'b1;
+  end
 
   // Recompute the checked codes and the DAC words
   always_comb begin
@@ -59,41 +66,41 @@ module bgt_txhist_checker
     end
   end
 
-  // History
+  // Check the history
   for (genvar j = 0; j < HIST_DEPTH; j++) begin : g_hist
     a_hist_legal :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
         int'(txh_cancel_hist[j]) >= -CODE_MAX && int'(txh_cancel_hist[j]) <= CODE_MAX);
 
     if (j >= LANES) begin : g_shift
       a_hist_shift :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
           txh_cancel_hist[j] == hist_held[j-LANES]);
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
 
-    // Code check
+    // Check the illegal-code flags and the newest entries
     a_illegal_flag :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
         txh_reg_illegal[lane] == illegal_held[lane]);
 
     a_hist_head :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
         int'(txh_cancel_hist[LANES-1-lane]) == checked_held[lane]);
 
-    // DAC words
+    // Check the DAC words
     a_dac_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
         int'(txh_dac_word[lane]) >= -DAC_BOUND && int'(txh_dac_word[lane]) <= DAC_BOUND);
 
     a_dac_value :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
         int'(txh_dac_word[lane]) == dac_held[lane]);
   end
 
-  // Reset state
+  // Check the reset state
   a_reset_state :
   assert property (@(posedge clk) !rst_n |=> txh_cancel_hist == '0 && txh_dac_word == '0 &&
       txh_reg_illegal == '0);

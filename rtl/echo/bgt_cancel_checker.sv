@@ -1,0 +1,166 @@
+// Canceller checker
+
+module bgt_cancel_checker
+  import bgt_pkg::*;
+#(
+    parameter int FILTERS    = 1,
+    parameter int TAPS       = EC_TAPS,
+    parameter int HIST_DEPTH = TX_HIST_DEPTH,
+    parameter int EST_W      = EC_EST_W
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input pam_code_t     [    FILTERS-1:0][  HIST_DEPTH-1:0] cancel_hist,
+    input cancel_shift_t                                     cancel_shift,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The pair and unit fields are matched before the canceller.
+    input coef_req_t                                         cancel_coef_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [COEF_DATA_W-1:0]                   cancel_coef_rdata,
+    input logic          [      LANES-1:0][       EST_W-1:0] cancel_estimate,
+    input pam_code_t     [      LANES-1:0][FILTERS*TAPS-1:0] cancel_window
+);
+
+  localparam int COEFS = FILTERS * TAPS;
+  localparam int STORED_MAX = int'(CANCEL_COEF_MAX);
+  localparam int ROUND_HALF = 1 << (CANCEL_DROP - 1);
+
+  // The estimate register follows the shift, so E of the symbol pair that is on
+  // the ports in cycle n is on the output in cycle n + ESTIMATE_CYCLE.
+  localparam int ESTIMATE_CYCLE = CANCEL_SHIFT_READ_CYCLE + 1;
+  localparam int COEF_DELAY = ESTIMATE_CYCLE - CANCEL_TAP_READ_CYCLE;
+
+  // Find t[m - CANCEL_WINDOW_START - k] of symbol m = 2n + lane in the history of
+  // cycle n + cycle, where h[j] = t[2(n + cycle) - 1 - j]
+  function automatic int operand_age(int cycle, int lane, int tap);
+    int newest;
+    int operand;
+    newest  = LANES * cycle - 1;
+    operand = lane - CANCEL_WINDOW_START - tap;
+    return newest - operand;
+  endfunction
+
+  localparam int OLDEST_AGE = operand_age(ESTIMATE_CYCLE, 0, TAPS - 1);
+
+  // Check the build parameters
+  if (OLDEST_AGE >= HIST_DEPTH) begin : g_depth_check
+    $error("bgt_cancel_checker needs HIST_DEPTH of at least %0d", OLDEST_AGE + 1);
+  end
+
+  int                        request_index;
+  int                        request_clamped;
+  int                        used_now        [     COEFS];
+  logic                      hist_legal;
+  pam_code_t     [COEFS-1:0] window_expected [     LANES];
+  longint                    sum_expected    [     LANES];
+  longint                    estimate_value  [     LANES];
+  int                        rdata_value;
+  int                        coef_store      [     COEFS];
+  int                        used_delay      [COEF_DELAY] [COEFS];
+  cancel_shift_t             shift_held;
+  int                        read_held;
+  logic                      edge_seen;
+
+  // Skip the first edge after power-up. A reset that is already low then gives
+  // no falling edge, so the flops take it only at that edge.
+  initial edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    edge_seen <= 1'b1;
+  end
+
+  // Decode the request
+  always_comb begin
+    request_index   = int'(cancel_coef_req.filter) * TAPS + int'(cancel_coef_req.tap);
+    request_clamped = int'(cancel_coef_req.data);
+    if (request_clamped > STORED_MAX) request_clamped = STORED_MAX;
+    if (request_clamped < -STORED_MAX) request_clamped = -STORED_MAX;
+  end
+
+  // Round the recorded taps to the used width
+  always_comb begin
+    for (int index = 0; index < COEFS; index++) begin
+      used_now[index] = (coef_store[index] + ROUND_HALF) >>> CANCEL_DROP;
+    end
+  end
+
+  // Check that every history entry is a PAM5 code
+  always_comb begin
+    int code;
+    hist_legal = 1'b1;
+    for (int filter = 0; filter < FILTERS; filter++) begin
+      for (int j = 0; j < HIST_DEPTH; j++) begin
+        code = int'(cancel_hist[filter][j]);
+        if (code > CODE_MAX || code < -CODE_MAX) hist_legal = 1'b0;
+      end
+    end
+  end
+
+  // Build the window of the tap-read cycle and the estimate of the output cycle
+  always_comb begin
+    int read_age;
+    int output_age;
+    int index;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum_expected[lane] = 0;
+      for (int filter = 0; filter < FILTERS; filter++) begin
+        for (int tap = 0; tap < TAPS; tap++) begin
+          read_age = operand_age(CANCEL_TAP_READ_CYCLE, lane, tap);
+          output_age = operand_age(ESTIMATE_CYCLE, lane, tap);
+          index = filter * TAPS + tap;
+          window_expected[lane][index] = cancel_hist[filter][read_age];
+          sum_expected[lane] += longint'(cancel_hist[filter][output_age]) *
+              longint'(used_delay[COEF_DELAY-1][index]);
+        end
+      end
+      estimate_value[lane] = longint'($signed(cancel_estimate[lane]));
+    end
+    rdata_value = int'($signed(cancel_coef_rdata));
+  end
+
+  // Record the taps, their recent used values, the shift and the read data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_store <= '{default: 0};
+      used_delay <= '{default: '{default: 0}};
+      shift_held <= '0;
+      read_held  <= 0;
+    end else begin
+      if (cancel_coef_req.load && request_index < COEFS) begin
+        coef_store[request_index] <= request_clamped;
+      end
+      if (cancel_coef_req.read) begin
+        read_held <= request_index < COEFS ? coef_store[request_index] : 0;
+      end
+      used_delay[0] <= used_now;
+      for (int stage = 1; stage < COEF_DELAY; stage++) begin
+        used_delay[stage] <= used_delay[stage-1];
+      end
+      shift_held <= cancel_shift;
+    end
+  end
+
+  // Check the history and the window
+  a_hist_legal :
+  assert property (@(posedge clk) disable iff (!rst_n || !edge_seen) hist_legal);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_window :
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        cancel_window[lane] == window_expected[lane]);
+
+    // Check the estimate
+    a_estimate :
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        estimate_value[lane] == sum_expected[lane] * (longint'(1) << shift_held));
+  end
+
+  // Check the read data
+  a_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n || !edge_seen) rdata_value == read_held);
+
+  // Check the reset state
+  a_reset_state :
+  assert property (@(posedge clk) !rst_n |=> cancel_estimate == '0);
+
+endmodule
