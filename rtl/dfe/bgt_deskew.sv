@@ -3,7 +3,7 @@
 module bgt_deskew
   import bgt_pkg::*;
 #(
-    int MAX_DELAY = DESKEW_MAX
+    parameter int MAX_DELAY = DESKEW_MAX
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -33,7 +33,9 @@ module bgt_deskew
   symbol_t [LINE_PAIRS-1:0][LANES-1:0] symbol_line_s1;
   symbol_t [WINDOW-1:0] window;
   symbol_t [LANES-1:0] symbol_out;
+  deskew_t delay_clamped;
 
+  // Pair the soft symbol with its decision
   for (genvar l = 0; l < LANES; l++) begin : g_lane_in
     assign symbol_in[l] = '{soft_value: dfe_dsk_soft[l], decision: dfe_dsk_decision[l]};
   end
@@ -58,9 +60,14 @@ module bgt_deskew
     assign window[2*p+3] = symbol_line_s1[p][EVEN];
   end
 
+  // Clamp the delay to the window. The register block already limits it, and the clamp keeps
+  // a larger value from indexing past the window.
+  assign delay_clamped = (reg_dsk_delay > deskew_t'(MAX_DELAY)) ? deskew_t'(MAX_DELAY) :
+      reg_dsk_delay;
+
   // Pick each lane a delay back. Lane 0 is one symbol older than lane 1 at equal delay.
-  assign symbol_out[ODD]  = window[WINDOW_INDEX_W'(reg_dsk_delay)];
-  assign symbol_out[EVEN] = window[WINDOW_INDEX_W'(reg_dsk_delay)+WINDOW_INDEX_W'(1)];
+  assign symbol_out[ODD] = window[WINDOW_INDEX_W'(delay_clamped)];
+  assign symbol_out[EVEN] = window[WINDOW_INDEX_W'(delay_clamped)+WINDOW_INDEX_W'(1)];
 
   // Register the outputs
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,7 +3,7 @@
 module bgt_deskew_checker
   import bgt_pkg::*;
 #(
-    int MAX_DELAY = DESKEW_MAX
+    parameter int MAX_DELAY = DESKEW_MAX
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -28,13 +28,15 @@ module bgt_deskew_checker
     end
   end
 
+  // Check the delay range, which the register block guarantees
   a_delay_range :
   assert property (@(posedge clk) disable iff (!rst_n) reg_dsk_delay <= deskew_t'(MAX_DELAY));
 
-  // Output lane l with delay k carries input lane (l + k) mod 2 from DEPTH cycles back
+  // Compare each lane with the input a delay back. Output lane l with delay k carries input
+  // lane (l + k) mod 2 from DEPTH cycles back.
   for (genvar k = 0; k <= MAX_DELAY; k++) begin : g_delay
     for (genvar l = 0; l < LANES; l++) begin : g_lane
-      localparam int SOURCE = (l + k) % 2;
+      localparam int SOURCE = (l + k) % LANES;
       localparam int DEPTH = 1 + (k - l + SOURCE) / 2;
 
       a_symbol :
@@ -54,6 +56,7 @@ module bgt_deskew_checker
     end
   end
 
+  // Check the reset state
   a_reset_state :
   assert property (@(posedge clk) !rst_n |=> dsk_pcs_soft == '0 && dsk_pcs_decision == '0);
 

@@ -3,7 +3,7 @@
 module bgt_dfe_candidate
   import bgt_pkg::*;
 #(
-    int TERM_W = DFE_USED_W + 1
+    parameter int TERM_W = DFE_USED_W + 1
 ) (
     input  logic signed   [ SUM_W-1:0] dfe_cand_sum,
     input  logic signed   [TERM_W-1:0] dfe_cand_first_term,

@@ -3,233 +3,287 @@
 module bgt_dfe_checker
   import bgt_pkg::*;
 #(
-    int TAPS = DFE_TAPS,
-    localparam int LEVELS = 5,
-    localparam int TERM_W = DFE_USED_W + 1,
-    localparam int EARLY_W = TERM_W + $clog2(TAPS),
-    localparam int CANDIDATE_W = 1 + ERR_W + SOFT_W + CODE_W
+    parameter int TAPS = DFE_TAPS
 ) (
-    input logic                                                              clk,
-    input logic                                                              rst_n,
-    input ffe_out_t       [      LANES-1:0]                                  ffe_dfe_out,
-    input ec_estimate_t   [      LANES-1:0]                                  ec_dfe_estimate,
-    input next_estimate_t [      LANES-1:0]                                  nx_dfe_estimate,
-    input logic                                                              reg_dfe_training,
-    // The unit, pair and filter fields are matched before the request arrives.
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input ffe_out_t       [      LANES-1:0]                 ffe_dfe_out,
+    input ec_estimate_t   [      LANES-1:0]                 ec_dfe_estimate,
+    input next_estimate_t [      LANES-1:0]                 nx_dfe_estimate,
+    input logic                                             reg_dfe_training,
+    // The pair wrapper matches the unit and pair, and the register block refuses a DFE
+    // filter other than 0.
     /* verilator lint_off UNUSEDSIGNAL */
-    input coef_req_t                                                         reg_dfe_coef_req,
+    input coef_req_t                                        reg_dfe_coef_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [COEF_DATA_W-1:0]                                  dfe_reg_coef_rdata,
-    input soft_symbol_t   [      LANES-1:0]                                  dfe_dsk_soft,
-    input pam_code_t      [      LANES-1:0]                                  dfe_dsk_decision,
-    input slicer_error_t  [      LANES-1:0]                                  dfe_lms_error,
-    input soft_symbol_t   [      LANES-1:0]                                  dfe_lms_residual,
-    input logic           [      LANES-1:0]                                  dfe_reg_sat,
-    input logic           [       TAPS-1:0][DFE_COEF_W-1:0]                  coef_stored,
-    input logic           [       TAPS-1:0][DFE_USED_W-1:0]                  coef_used,
-    input logic           [      LANES-1:0][     SUM_W-1:0]                  sum_cancel,
-    input logic           [      LANES-1:0][   EARLY_W-1:0]                  sum_dfe_early,
-    input logic           [      LANES-1:0][     SUM_W-1:0]                  sum_early_s1,
-    input logic           [      LANES-1:0][     SUM_W-1:0]                  sum_loop,
-    input logic           [     LEVELS-1:0][    TERM_W-1:0]                  first_term,
-    input logic           [      LANES-1:0][    LEVELS-1:0][CANDIDATE_W-1:0] candidate
+    input logic           [COEF_DATA_W-1:0]                 dfe_reg_coef_rdata,
+    input soft_symbol_t   [      LANES-1:0]                 dfe_dsk_soft,
+    input pam_code_t      [      LANES-1:0]                 dfe_dsk_decision,
+    input slicer_error_t  [      LANES-1:0]                 dfe_lms_error,
+    input soft_symbol_t   [      LANES-1:0]                 dfe_lms_residual,
+    input logic           [      LANES-1:0]                 dfe_reg_sat,
+    input logic           [       TAPS-1:0][DFE_COEF_W-1:0] coef_stored,
+    input logic           [       TAPS-1:0][DFE_USED_W-1:0] bank_dfe_coef_used,
+    input logic           [      LANES-1:0][     SUM_W-1:0] early_sum_s1
 );
 
-  localparam int EVEN = 0;
-  localparam int ODD = 1;
-  localparam longint CANCEL_BOUND = (64'sd1 << 18) + (64'sd1 << 24) + (64'sd1 << 25);
-  localparam longint SUM_BOUND = 64'sd1 << 26;
-  localparam longint USED_BOUND = (64'sd1 << (DFE_USED_W - 1)) - 1;
-  localparam longint EARLY_BOUND = longint'(TAPS) * 2 * USED_BOUND - 4 * USED_BOUND;
-  localparam longint ERROR_BOUND = 2560;
-  localparam longint SOFT_HIGH = (64'sd1 << (SOFT_W - 1)) - 1;
-  localparam longint SOFT_LOW = -(64'sd1 << (SOFT_W - 1));
+  localparam longint LEVEL_MAX = 2;
+  localparam longint PAM5_STEP = 1;
+  localparam longint TRAINING_STEP = 2;
 
-  typedef struct packed {
-    logic          sat;
-    slicer_error_t error;
-    soft_symbol_t  symbol;
-    pam_code_t     decision;
-  } candidate_t;
+  // Cycles from each read to the output register
+  localparam int OUTPUT_CYCLE = DFE_LOOP_READ_CYCLE + 1;
+  localparam int EARLY_AGE = OUTPUT_CYCLE - DFE_EARLY_READ_CYCLE;
+  localparam int LOOP_AGE = OUTPUT_CYCLE - DFE_LOOP_READ_CYCLE;
 
-  candidate_t [LANES-1:0] chosen_s2;
-  candidate_t [LANES-1:0][LEVELS-1:0] candidate_s2;
-  longint early_expected_s1[LANES];
-  logic training_s2;
-  pam_code_t odd_decision_s3;
+  // Node bounds
+  localparam longint SOFT_MAX = (64'sd1 << (SOFT_W - 1)) - 1;
+  localparam longint SOFT_MIN = -SOFT_MAX - 1;
+  localparam longint ERROR_MAX = SOFT_MAX - LEVEL_MAX * SOFT_LEVEL;
+  localparam longint ERROR_MIN = SOFT_MIN + LEVEL_MAX * SOFT_LEVEL;
+  localparam longint USED_MAX = (64'sd1 << (DFE_USED_W - 1)) - 1;
+  localparam longint STORED_MAX = longint'(DFE_COEF_MAX);
+  localparam longint SUM_BOUND = 64'sd1 << (SUM_W - 2);
+
+  // Recorded inputs, taps and decisions, oldest entry at the highest index
+  ffe_out_t [EARLY_AGE:1][LANES-1:0] ffe_seen;
+  ec_estimate_t [EARLY_AGE:1][LANES-1:0] echo_seen;
+  next_estimate_t [EARLY_AGE:1][LANES-1:0] next_seen;
+  logic [EARLY_AGE:1][TAPS-1:0][DFE_USED_W-1:0] tap_early_seen;
+  logic [LOOP_AGE:1][TAPS-1:0][DFE_USED_W-1:0] tap_loop_seen;
+  logic [LOOP_AGE:1] training_seen;
+  pam_code_t [TAPS-1:0] decision_seen;
+  logic [LANES-1:0][SUM_W-1:0] early_sum_s2;
+
+  // Expected values of the output cycle
+  longint cancel_value[LANES];
+  longint early_value[LANES];
+  longint sum_value[LANES];
+  longint expected_soft[LANES];
+  longint expected_residual[LANES];
+  logic expected_sat[LANES];
+
+  // Port and tap values as integers
+  longint soft_out[LANES];
+  longint decision_out[LANES];
+  longint error_out[LANES];
+  longint residual_out[LANES];
+  longint early_register[LANES];
+  longint stored_value[TAPS];
+  longint used_value[TAPS];
+  longint read_data;
+
+  // Values of the previous cycle
+  longint stored_value_s1[TAPS];
+  longint load_data_s1;
 
   // Widen a signed word of any packed width
   function automatic longint wide(logic [63:0] value, int width);
     return longint'(value << (64 - width)) >>> (64 - width);
   endfunction
 
-  function automatic longint product(logic [DFE_USED_W-1:0] coef, pam_code_t code);
-    return wide(64'(coef), DFE_USED_W) * longint'(code);
+  function automatic longint rnd(longint value, int shift);
+    return (value + (64'sd1 << (shift - 1))) >>> shift;
   endfunction
 
-  function automatic logic [DFE_COEF_W-1:0] clamp_coef(logic signed [COEF_DATA_W-1:0] value);
-    if (value > COEF_DATA_W'(DFE_COEF_MAX)) return DFE_COEF_MAX;
-    if (value < -COEF_DATA_W'(DFE_COEF_MAX)) return -DFE_COEF_MAX;
-    return value[DFE_COEF_W-1:0];
+  function automatic longint sat(longint value, int width);
+    longint high;
+    high = (64'sd1 << (width - 1)) - 1;
+    if (value > high) return high;
+    if (value < -high - 1) return -high - 1;
+    return value;
   endfunction
 
-  function automatic int level_index(pam_code_t code);
-    return int'(code) + 2;
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
   endfunction
 
-  function automatic bit legal(pam_code_t code);
-    return code >= -3'sd2 && code <= 3'sd2;
+  // Slice to the nearest level of the set. A soft symbol halfway between two levels goes to
+  // the upper one.
+  function automatic longint slice(longint value, logic training);
+    longint step;
+    longint level;
+    step  = training ? TRAINING_STEP : PAM5_STEP;
+    level = -LEVEL_MAX;
+    for (longint upper = level + step; upper <= LEVEL_MAX; upper += step) begin
+      if (2 * value >= (2 * upper - step) * SOFT_LEVEL) level = upper;
+    end
+    return level;
   endfunction
 
   function automatic longint magnitude(longint value);
     return value < 0 ? -value : value;
   endfunction
 
-  // Registered outputs as one record per lane
-  for (genvar l = 0; l < LANES; l++) begin : g_chosen
-    assign chosen_s2[l] = '{
-            sat: dfe_reg_sat[l],
-            error: dfe_lms_error[l],
-            symbol: dfe_dsk_soft[l],
-            decision: dfe_dsk_decision[l]
-        };
+  // Widen the ports and taps
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      soft_out[l] = wide(64'(dfe_dsk_soft[l]), SOFT_W);
+      decision_out[l] = wide(64'(dfe_dsk_decision[l]), CODE_W);
+      error_out[l] = wide(64'(dfe_lms_error[l]), ERR_W);
+      residual_out[l] = wide(64'(dfe_lms_residual[l]), SOFT_W);
+      early_register[l] = wide(64'(early_sum_s2[l]), SUM_W);
+    end
+    for (int k = 0; k < TAPS; k++) begin
+      stored_value[k] = wide(64'(coef_stored[k]), DFE_COEF_W);
+      used_value[k]   = wide(64'(bank_dfe_coef_used[k]), DFE_USED_W);
+    end
+    read_data = wide(64'(dfe_reg_coef_rdata), COEF_DATA_W);
   end
 
-  // Hold the loop cycle inputs for the checks one cycle later
+  // Hold the taps and the load word for one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      candidate_s2 <= '0;
-      training_s2 <= 1'b0;
-      odd_decision_s3 <= '0;
-      for (int l = 0; l < LANES; l++) begin
-        early_expected_s1[l] <= 0;
+      for (int k = 0; k < TAPS; k++) begin
+        stored_value_s1[k] <= 0;
       end
+      load_data_s1 <= 0;
     end else begin
-      candidate_s2 <= candidate;
-      training_s2 <= reg_dfe_training;
-      odd_decision_s3 <= dfe_dsk_decision[ODD];
-      for (int l = 0; l < LANES; l++) begin
-        early_expected_s1[l] <= wide(64'(sum_cancel[l]), SUM_W) -
-            wide(64'(sum_dfe_early[l]), EARLY_W);
-      end
+      stored_value_s1 <= stored_value;
+      load_data_s1 <= wide(64'(reg_dfe_coef_req.data), COEF_DATA_W);
     end
   end
 
-  // Decisions and slicer error
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    a_decision_legal :
-    assert property (@(posedge clk) disable iff (!rst_n) legal(dfe_dsk_decision[l]));
+  // Record the port streams and the used taps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ffe_seen <= '0;
+      echo_seen <= '0;
+      next_seen <= '0;
+      tap_early_seen <= '0;
+      tap_loop_seen <= '0;
+      training_seen <= '0;
+      decision_seen <= '0;
+      early_sum_s2 <= '0;
+    end else begin
+      ffe_seen[1] <= ffe_dfe_out;
+      echo_seen[1] <= ec_dfe_estimate;
+      next_seen[1] <= nx_dfe_estimate;
+      tap_early_seen[1] <= bank_dfe_coef_used;
+      for (int age = 2; age <= EARLY_AGE; age++) begin
+        ffe_seen[age] <= ffe_seen[age-1];
+        echo_seen[age] <= echo_seen[age-1];
+        next_seen[age] <= next_seen[age-1];
+        tap_early_seen[age] <= tap_early_seen[age-1];
+      end
 
-    a_training_set :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        training_s2 |-> dfe_dsk_decision[l] inside {-3'sd2, 3'sd0, 3'sd2});
+      tap_loop_seen[1] <= bank_dfe_coef_used;
+      training_seen[1] <= reg_dfe_training;
+      for (int age = 2; age <= LOOP_AGE; age++) begin
+        tap_loop_seen[age] <= tap_loop_seen[age-1];
+        training_seen[age] <= training_seen[age-1];
+      end
+
+      for (int l = 0; l < LANES; l++) begin
+        decision_seen[LANES-1-l] <= dfe_dsk_decision[l];
+      end
+      for (int i = LANES; i < TAPS; i++) begin
+        decision_seen[i] <= decision_seen[i-LANES];
+      end
+
+      early_sum_s2 <= early_sum_s1;
+    end
+  end
+
+  // Compute y and r of the output pair 2n, 2n+1. Entry i of decision_seen holds a[2n-1-i], and
+  // the odd symbol takes a[2n] from the expected even symbol. A tap whose decision belongs to
+  // pair n - 1 or n is read in the loop cycle.
+  always_comb begin
+    int index;
+    longint tap;
+    longint decision;
+    longint rounded;
+    longint decided;
+
+    decided = 0;
+    for (int l = 0; l < LANES; l++) begin
+      cancel_value[l] = wide(64'(ffe_seen[EARLY_AGE][l]), FFE_OUT_W) * (64'sd1 << SUM_EXTRA_FRAC) -
+          wide(64'(echo_seen[EARLY_AGE][l]), EC_EST_W) -
+          wide(64'(next_seen[EARLY_AGE][l]), NEXT_EST_W);
+      early_value[l] = cancel_value[l];
+      sum_value[l] = cancel_value[l];
+
+      for (int k = 1; k <= TAPS; k++) begin
+        index = k - l - 1;
+        decision = index < 0 ? decided : wide(64'(decision_seen[index]), CODE_W);
+        if (index < LANES) begin
+          tap = wide(64'(tap_loop_seen[LOOP_AGE][k-1]), DFE_USED_W);
+        end else begin
+          tap = wide(64'(tap_early_seen[EARLY_AGE][k-1]), DFE_USED_W);
+          early_value[l] -= tap * decision;
+        end
+        sum_value[l] -= tap * decision;
+      end
+
+      rounded = rnd(sum_value[l], SUM_EXTRA_FRAC);
+      expected_soft[l] = sat(rounded, SOFT_W);
+      expected_sat[l] = expected_soft[l] != rounded;
+      decided = slice(expected_soft[l], training_seen[LOOP_AGE]);
+      expected_residual[l] = sat(rnd(cancel_value[l], SUM_EXTRA_FRAC), SOFT_W);
+    end
+  end
+
+  // Check each output lane
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    a_soft :
+    assert property (@(posedge clk) disable iff (!rst_n) soft_out[l] == expected_soft[l]);
+
+    a_decision :
+    assert property (@(posedge clk) disable iff (!rst_n) decision_out[l] == slice(
+        soft_out[l], training_seen[LOOP_AGE]
+    ));
+
+    a_sat_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) dfe_reg_sat[l] == expected_sat[l]);
+
+    a_residual :
+    assert property (@(posedge clk) disable iff (!rst_n) residual_out[l] == expected_residual[l]);
 
     a_error :
     assert property (@(posedge clk) disable iff (!rst_n)
-        longint'(dfe_lms_error[l]) ==
-        longint'(dfe_dsk_soft[l]) - SOFT_LEVEL * longint'(dfe_dsk_decision[l]));
+        error_out[l] == soft_out[l] - SOFT_LEVEL * decision_out[l]);
 
-    a_error_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) magnitude(
-        longint'(dfe_lms_error[l])
-    ) <= ERROR_BOUND);
-
-    a_sat_at_rail :
-    assert property (@(posedge clk) disable iff (!rst_n) dfe_reg_sat[l] |->
-        longint'(dfe_dsk_soft[l]) inside {SOFT_HIGH, SOFT_LOW});
-
-    // Sums never wrap
-    a_cancel_sum :
-    assert property (@(posedge clk) disable iff (!rst_n) wide(
-        64'(sum_cancel[l]), SUM_W
-    ) == 8 * longint'(ffe_dfe_out[l]) - longint'(ec_dfe_estimate[l]) -
-        longint'(nx_dfe_estimate[l]) && magnitude(
-        wide(64'(sum_cancel[l]), SUM_W)
-    ) < CANCEL_BOUND);
-
-    a_early_sum_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) magnitude(
-        wide(64'(sum_dfe_early[l]), EARLY_W)
-    ) <= EARLY_BOUND);
+    a_error_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        error_out[l] >= ERROR_MIN && error_out[l] <= ERROR_MAX);
 
     a_early_register :
-    assert property (@(posedge clk) disable iff (!rst_n) wide(
-        64'(sum_early_s1[l]), SUM_W
-    ) == early_expected_s1[l]);
+    assert property (@(posedge clk) disable iff (!rst_n) early_register[l] == early_value[l]);
 
-    for (genvar j = 0; j < LEVELS; j++) begin : g_level
-      a_candidate_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) magnitude(
-          wide(64'(sum_loop[l]), SUM_W) - wide(64'(first_term[j]), TERM_W)
-      ) < SUM_BOUND);
-    end
+    a_early_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) magnitude(early_register[l]) < SUM_BOUND);
   end
 
-  // Late terms come from the decision register
-  a_loop_sum_even :
-  assert property (@(posedge clk) disable iff (!rst_n) wide(
-      64'(sum_loop[EVEN]), SUM_W
-  ) == wide(
-      64'(sum_early_s1[EVEN]), SUM_W
-  ) - product(
-      coef_used[1], dfe_dsk_decision[EVEN]
-  ));
-
-  a_loop_sum_odd :
-  assert property (@(posedge clk) disable iff (!rst_n) wide(
-      64'(sum_loop[ODD]), SUM_W
-  ) == wide(
-      64'(sum_early_s1[ODD]), SUM_W
-  ) - product(
-      coef_used[1], dfe_dsk_decision[ODD]
-  ) - product(
-      coef_used[2], dfe_dsk_decision[EVEN]
-  ));
-
-  // Each symbol takes the candidate of the decision before it
-  a_loop_even :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chosen_s2[EVEN] == candidate_s2[EVEN][level_index(
-      odd_decision_s3
-  )]);
-
-  a_loop_odd :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chosen_s2[ODD] == candidate_s2[ODD][level_index(
-      dfe_dsk_decision[EVEN]
-  )]);
-
-  // Coefficients
+  // Check the taps and coefficient access
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     a_stored_range :
-    assert property (@(posedge clk) disable iff (!rst_n) magnitude(
-        wide(64'(coef_stored[k]), DFE_COEF_W)
-    ) <= longint'(DFE_COEF_MAX));
+    assert property (@(posedge clk) disable iff (!rst_n) magnitude(stored_value[k]) <= STORED_MAX);
 
     a_used_rounding :
-    assert property (@(posedge clk) disable iff (!rst_n) wide(
-        64'(coef_used[k]), DFE_USED_W
-    ) == (wide(
-        64'(coef_stored[k]), DFE_COEF_W
-    ) + (64'sd1 << (DFE_DROP - 1))) >>> DFE_DROP && magnitude(
-        wide(64'(coef_used[k]), DFE_USED_W)
-    ) <= USED_BOUND);
+    assert property (@(posedge clk) disable iff (!rst_n) used_value[k] == rnd(
+        stored_value[k], DFE_DROP
+    ) && magnitude(
+        used_value[k]
+    ) <= USED_MAX);
 
     a_load :
     assert property (@(posedge clk) disable iff (!rst_n)
         reg_dfe_coef_req.load && reg_dfe_coef_req.tap == COEF_TAP_W'(k) |=>
-        coef_stored[k] == clamp_coef(
-        $past(reg_dfe_coef_req.data)
+        stored_value[k] == clamp(
+        load_data_s1, -STORED_MAX, STORED_MAX
     ));
+
+    a_tap_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(reg_dfe_coef_req.load && reg_dfe_coef_req.tap == COEF_TAP_W'(k)) |=>
+        stored_value[k] == stored_value_s1[k]);
 
     a_read :
     assert property (@(posedge clk) disable iff (!rst_n)
         reg_dfe_coef_req.read && reg_dfe_coef_req.tap == COEF_TAP_W'(k) |=>
-        wide(
-        64'(dfe_reg_coef_rdata), COEF_DATA_W
-    ) == $past(
-        wide(64'(coef_stored[k]), DFE_COEF_W)
-    ));
+        read_data == stored_value_s1[k]);
   end
 
   a_request_tap :
@@ -241,7 +295,7 @@ module bgt_dfe_checker
       dfe_reg_coef_rdata
   ));
 
-  // Reset state
+  // Check the reset state
   a_reset_state :
   assert property (@(posedge clk) !rst_n |=> dfe_dsk_decision == '0 && dfe_dsk_soft == '0 &&
       dfe_lms_error == '0 && dfe_lms_residual == '0 && dfe_reg_sat == '0);
@@ -265,11 +319,6 @@ bind bgt_dfe_slicer bgt_dfe_checker #(
     .dfe_lms_residual  (dfe_lms_residual),
     .dfe_reg_sat       (dfe_reg_sat),
     .coef_stored       (u_coef_bank.coef_stored),
-    .coef_used         (coef_used),
-    .sum_cancel        (sum_cancel),
-    .sum_dfe_early     (sum_dfe_early),
-    .sum_early_s1      (sum_early_s1),
-    .sum_loop          (sum_loop),
-    .first_term        (first_term),
-    .candidate         (candidate)
+    .bank_dfe_coef_used(bank_dfe_coef_used),
+    .early_sum_s1      (early_sum_s1)
 );

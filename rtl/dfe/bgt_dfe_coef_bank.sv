@@ -3,7 +3,7 @@
 module bgt_dfe_coef_bank
   import bgt_pkg::*;
 #(
-    int TAPS = DFE_TAPS
+    parameter int TAPS = DFE_TAPS
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -50,12 +50,13 @@ module bgt_dfe_coef_bank
     assign tap_selected[k] = (reg_bank_coef_req.tap == COEF_TAP_W'(k));
   end
 
-  // The pair wrapper has already matched the unit and pair.
+  // Ignore the address fields. The pair wrapper matches the unit and pair, and the register
+  // block refuses a DFE filter other than 0.
   assign unused_request_fields = ^{
       reg_bank_coef_req.unit, reg_bank_coef_req.pair, reg_bank_coef_req.filter
   };
 
-  // DFE taps
+  // Store each tap
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     logic load_hit;
     logic write_enable;

@@ -3,7 +3,7 @@
 module bgt_dfe_slicer
   import bgt_pkg::*;
 #(
-    int TAPS = DFE_TAPS
+    parameter int TAPS = DFE_TAPS
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -26,9 +26,12 @@ module bgt_dfe_slicer
   localparam int LEVEL_LOW = -2;
   localparam int TERM_W = DFE_USED_W + 1;
   localparam int EARLY_W = TERM_W + $clog2(TAPS);
+
+  // Stages of the decision history, counted from the unit inputs
+  localparam int LOOP_STAGE = DFE_LOOP_READ_CYCLE - DFE_EARLY_READ_CYCLE + 1;
   localparam int HELD_PAIRS = (TAPS - 1) / 2;
-  localparam int OLDER_PAIRS = HELD_PAIRS - 1;
-  localparam int EARLY_DECISIONS = LANES * HELD_PAIRS;
+  localparam int OLDEST_STAGE = LOOP_STAGE + HELD_PAIRS - 1;
+  localparam int HELD_DECISIONS = LANES * HELD_PAIRS;
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [EARLY_W-1:0] early_t;
@@ -45,30 +48,35 @@ module bgt_dfe_slicer
     $error("bgt_dfe_slicer needs two lanes and at least five taps");
   end
 
+  if (DFE_LOOP_READ_CYCLE != DFE_EARLY_READ_CYCLE + 1) begin : g_unsupported_timing
+    $error("bgt_dfe_slicer closes the loop in the cycle after the early sum");
+  end
+
   // Coefficients and decision history
-  logic [TAPS-1:0][DFE_USED_W-1:0] coef_used;
+  logic [TAPS-1:0][DFE_USED_W-1:0] bank_dfe_coef_used;
+  logic [TAPS:1][DFE_USED_W-1:0] tap_used;
   pam_code_t [LANES-1:0] decision_s2;
-  pam_code_t [OLDER_PAIRS-1:0][LANES-1:0] decision_older_s3;
-  pam_code_t [EARLY_DECISIONS-1:0] early_decision;
+  pam_code_t [OLDEST_STAGE:LOOP_STAGE+1][LANES-1:0] decision_by_stage;
+  pam_code_t [HELD_DECISIONS-1:0] held_decision;
 
-  // Early stage
-  sum_t [LANES-1:0] sum_cancel;
-  early_t [LANES-1:0] sum_dfe_early;
-  sum_t [LANES-1:0] sum_cancel_s1;
-  sum_t [LANES-1:0] sum_early_s1;
+  // Early sum
+  sum_t [LANES-1:0] cancel_sum_s0;
+  early_t [LANES-1:0] early_dfe_sum_s0;
+  sum_t [LANES-1:0] cancel_sum_s1;
+  sum_t [LANES-1:0] early_sum_s1;
 
-  // Loop stage
-  term_t late_even_tap2;
-  term_t late_odd_tap2;
-  term_t late_odd_tap3;
-  sum_t [LANES-1:0] sum_loop;
-  term_t [LEVELS-1:0] first_term;
-  candidate_t [LANES-1:0][LEVELS-1:0] candidate;
-  candidate_t [LANES-1:0] chosen;
-  soft_symbol_t [LANES-1:0] residual;
+  // Loop
+  term_t late_tap2_even_s1;
+  term_t late_tap2_odd_s1;
+  term_t late_tap3_odd_s1;
+  sum_t [LANES-1:0] loop_sum_s1;
+  term_t [LEVELS-1:0] level_term_s1;
+  candidate_t [LANES-1:0][LEVELS-1:0] candidate_s1;
+  candidate_t [LANES-1:0] selected_s1;
+  soft_symbol_t [LANES-1:0] residual_s1;
   logic [LANES-1:0] residual_sat_unused;
 
-  // Form the product of a tap and a decision by symbol select
+  // Multiply a tap by a decision with a symbol select
   function automatic term_t select_term(logic signed [DFE_USED_W-1:0] coef, pam_code_t code);
     term_t single;
     single = TERM_W'(coef);
@@ -100,62 +108,66 @@ module bgt_dfe_slicer
       .reg_bank_coef_req   (reg_dfe_coef_req),
       .lms_bank_coef_update('0),
       .lms_bank_coef_value ('0),
-      .bank_dfe_coef_used  (coef_used),
+      .bank_dfe_coef_used  (bank_dfe_coef_used),
       .bank_reg_coef_rdata (dfe_reg_coef_rdata)
   );
 
+  // Number the taps from 1
+  assign tap_used = bank_dfe_coef_used;
+
   // Flatten the held decisions, newest first
-  for (genvar p = 0; p < HELD_PAIRS; p++) begin : g_held
-    if (p == 0) begin : g_loop_pair
-      assign early_decision[0] = decision_s2[ODD];
-      assign early_decision[1] = decision_s2[EVEN];
-    end else begin : g_older_pair
-      assign early_decision[2*p]   = decision_older_s3[p-1][ODD];
-      assign early_decision[2*p+1] = decision_older_s3[p-1][EVEN];
-    end
+  assign held_decision[0] = decision_s2[ODD];
+  assign held_decision[1] = decision_s2[EVEN];
+  for (genvar p = 1; p < HELD_PAIRS; p++) begin : g_held
+    assign held_decision[LANES*p]   = decision_by_stage[LOOP_STAGE+p][ODD];
+    assign held_decision[LANES*p+1] = decision_by_stage[LOOP_STAGE+p][EVEN];
   end
 
   // Sum the canceller estimates
   for (genvar l = 0; l < LANES; l++) begin : g_cancel
-    assign sum_cancel[l] = (SUM_W'(ffe_dfe_out[l]) <<< SUM_EXTRA_FRAC) -
+    assign cancel_sum_s0[l] = (SUM_W'(ffe_dfe_out[l]) <<< SUM_EXTRA_FRAC) -
         SUM_W'(ec_dfe_estimate[l]) - SUM_W'(nx_dfe_estimate[l]);
   end
 
-  // Sum the DFE terms whose decisions are already held
-  always_comb begin
-    sum_dfe_early[EVEN] = '0;
-    for (int k = 3; k <= TAPS; k++) begin
-      sum_dfe_early[EVEN] += EARLY_W'(select_term(coef_used[k-1], early_decision[k-3]));
+  // Sum the DFE terms whose decisions are held. While pair n is at the inputs, decision_s2
+  // holds pair n - 2, so the even symbol starts at d[3] and the odd symbol at d[4].
+  for (genvar l = 0; l < LANES; l++) begin : g_early
+    localparam int FIRST_TAP = LANES * LOOP_STAGE - 1 + l;
+    early_t tap_sum;
+
+    always_comb begin
+      tap_sum = '0;
+      for (int k = FIRST_TAP; k <= TAPS; k++) begin
+        tap_sum += EARLY_W'(select_term(tap_used[k], held_decision[k-FIRST_TAP]));
+      end
     end
-    sum_dfe_early[ODD] = '0;
-    for (int k = 4; k <= TAPS; k++) begin
-      sum_dfe_early[ODD] += EARLY_W'(select_term(coef_used[k-1], early_decision[k-4]));
-    end
+
+    assign early_dfe_sum_s0[l] = tap_sum;
   end
 
   // Register the early part of the sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_cancel_s1 <= '0;
-      sum_early_s1  <= '0;
+      cancel_sum_s1 <= '0;
+      early_sum_s1  <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        sum_cancel_s1[l] <= sum_cancel[l];
-        sum_early_s1[l]  <= sum_cancel[l] - SUM_W'(sum_dfe_early[l]);
+        cancel_sum_s1[l] <= cancel_sum_s0[l];
+        early_sum_s1[l]  <= cancel_sum_s0[l] - SUM_W'(early_dfe_sum_s0[l]);
       end
     end
   end
 
-  // Add the late terms from the decision register
-  assign late_even_tap2 = select_term(coef_used[1], decision_s2[EVEN]);
-  assign late_odd_tap2  = select_term(coef_used[1], decision_s2[ODD]);
-  assign late_odd_tap3  = select_term(coef_used[2], decision_s2[EVEN]);
-  assign sum_loop[EVEN] = sum_early_s1[EVEN] - SUM_W'(late_even_tap2);
-  assign sum_loop[ODD]  = sum_early_s1[ODD] - SUM_W'(late_odd_tap2) - SUM_W'(late_odd_tap3);
+  // Subtract the late terms of the previous pair
+  assign late_tap2_even_s1 = select_term(tap_used[2], decision_s2[EVEN]);
+  assign late_tap2_odd_s1 = select_term(tap_used[2], decision_s2[ODD]);
+  assign late_tap3_odd_s1 = select_term(tap_used[3], decision_s2[EVEN]);
+  assign loop_sum_s1[EVEN] = early_sum_s1[EVEN] - SUM_W'(late_tap2_even_s1);
+  assign loop_sum_s1[ODD] = early_sum_s1[ODD] - SUM_W'(late_tap2_odd_s1) - SUM_W'(late_tap3_odd_s1);
 
-  // Form the first tap term of every level
+  // Weight each level by the first tap
   for (genvar j = 0; j < LEVELS; j++) begin : g_level
-    assign first_term[j] = select_term(coef_used[0], pam_code_t'(j + LEVEL_LOW));
+    assign level_term_s1[j] = select_term(tap_used[1], pam_code_t'(j + LEVEL_LOW));
   end
 
   // Build the five candidates of each symbol
@@ -164,27 +176,27 @@ module bgt_dfe_slicer
       bgt_dfe_candidate #(
           .TERM_W(TERM_W)
       ) u_candidate (
-          .dfe_cand_sum       (sum_loop[l]),
-          .dfe_cand_first_term(first_term[j]),
+          .dfe_cand_sum       (loop_sum_s1[l]),
+          .dfe_cand_first_term(level_term_s1[j]),
           .dfe_cand_training  (reg_dfe_training),
-          .cand_dfe_soft      (candidate[l][j].symbol),
-          .cand_dfe_decision  (candidate[l][j].decision),
-          .cand_dfe_error     (candidate[l][j].error),
-          .cand_dfe_sat       (candidate[l][j].sat)
+          .cand_dfe_soft      (candidate_s1[l][j].symbol),
+          .cand_dfe_decision  (candidate_s1[l][j].decision),
+          .cand_dfe_error     (candidate_s1[l][j].error),
+          .cand_dfe_sat       (candidate_s1[l][j].sat)
       );
     end
   end
 
   // Resolve the first tap, even symbol first. Only the odd selection may follow the even
   // one, because both together close the loop in one cycle.
-  assign chosen[EVEN] = select_candidate(candidate[EVEN], decision_s2[ODD]);
-  assign chosen[ODD]  = select_candidate(candidate[ODD], chosen[EVEN].decision);
+  assign selected_s1[EVEN] = select_candidate(candidate_s1[EVEN], decision_s2[ODD]);
+  assign selected_s1[ODD]  = select_candidate(candidate_s1[ODD], selected_s1[EVEN].decision);
 
   // Round the residual
   for (genvar l = 0; l < LANES; l++) begin : g_residual
     bgt_dfe_round_sat u_round_sat (
-        .sum_rnd_value(sum_cancel_s1[l]),
-        .rnd_sum_soft (residual[l]),
+        .sum_rnd_value(cancel_sum_s1[l]),
+        .rnd_sum_soft (residual_s1[l]),
         .rnd_sum_sat  (residual_sat_unused[l])
     );
   end
@@ -199,25 +211,25 @@ module bgt_dfe_slicer
       dfe_reg_sat <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        decision_s2[l] <= chosen[l].decision;
-        dfe_dsk_soft[l] <= chosen[l].symbol;
-        dfe_lms_error[l] <= chosen[l].error;
-        dfe_lms_residual[l] <= residual[l];
-        dfe_reg_sat[l] <= chosen[l].sat;
+        decision_s2[l] <= selected_s1[l].decision;
+        dfe_dsk_soft[l] <= selected_s1[l].symbol;
+        dfe_lms_error[l] <= selected_s1[l].error;
+        dfe_lms_residual[l] <= residual_s1[l];
+        dfe_reg_sat[l] <= selected_s1[l].sat;
       end
     end
   end
 
   assign dfe_dsk_decision = decision_s2;
 
-  // Shift the older decisions
+  // Shift the held decisions one stage per cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decision_older_s3 <= '0;
+      decision_by_stage <= '0;
     end else begin
-      decision_older_s3[0] <= decision_s2;
-      for (int p = 1; p < OLDER_PAIRS; p++) begin
-        decision_older_s3[p] <= decision_older_s3[p-1];
+      decision_by_stage[LOOP_STAGE+1] <= decision_s2;
+      for (int s = LOOP_STAGE + 2; s <= OLDEST_STAGE; s++) begin
+        decision_by_stage[s] <= decision_by_stage[s-1];
       end
     end
   end
