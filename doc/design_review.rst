@@ -46,7 +46,7 @@ the test plan (``doc/test_plan.rst``).
        target band leaves room for PAM5 peaks; the gain trim compensates each
        step.
      - Not built yet. Planned: 0 m, ADC near full scale, both roles. The
-       datapath part runs now in ``zero_m_full_scale`` with loaded
+       datapath part runs now in ``full_scale_0m`` with loaded
        coefficients.
    * - 4
      - The overload hold-off started at the ADC and ended before the last
@@ -107,15 +107,15 @@ the test plan (``doc/test_plan.rst``).
      - The FFE cursor is a design parameter and the window start is derived
        from it (``AFE_ECHO_LATENCY - FFE_CURSOR``); the specification states
        the covered span.
-     - ``residual_echo_0m`` (ideal loaded coefficients, 45 dB target) and
-       ``far_edge_echo`` (echo ending at the far edge of the window).
+     - ``echo_cancel_0m`` (ideal loaded coefficients, 45 dB target) and
+       ``echo_edge`` (echo ending at the far edge of the window).
    * - 11
      - 14 of 24 coefficient bits left about 2 dB of margin at 0 m, and
        final-gear updates were near one LSB.
      - medium
      - A per-pair output shift keeps the 14 used bits on the echo level, and
        the used bits are rounded.
-     - ``residual_echo_0m`` prints the coefficient-quantization share.
+     - ``echo_cancel_0m`` prints the coefficient-quantization share.
        Planned: the same print with adapted coefficients.
    * - 12
      - A 1.5 times SER ratio cannot be resolved without enough errors.
@@ -135,7 +135,7 @@ the test plan (``doc/test_plan.rst``).
      - high
      - The training symbol set is -2, 0, +2 and the test partner sends those
        levels; ``E[a**2]``-scaled registers are per symbol set.
-     - ``training_levels``: the partner sends -2, 0, +2 and the training
+     - ``training_symbols``: the partner sends -2, 0, +2 and the training
        slicer decides them.
    * - 15
      - The follower kept the OK it earned in SILENT while its own echo was
