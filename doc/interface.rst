@@ -248,9 +248,12 @@ state except the two cases in `Wait states`_.
      - 0x0000_0000
      - [15:0] canceller-sum saturations of pair ``p``
 
-Fields not listed read as zero and ignore writes. A register change takes effect
-in the cycle after the write completes, except where `Timing of register
-changes`_ says otherwise.
+Fields not listed read as zero and ignore writes. A read returns the value that
+the register holds in the cycle in which the transfer completes. A register
+change takes effect in the cycle after the write completes, except where `Timing
+of register changes`_ says otherwise. STATUS.ROLE follows ``ctl_dsp_role`` one
+cycle later while the held phase is IDLE and keeps the role taken when the phase
+left IDLE otherwise.
 
 Counters
 ~~~~~~~~
