@@ -115,8 +115,9 @@ the test plan (``doc/test_plan.rst``).
      - medium
      - A per-pair output shift keeps the 14 used bits on the echo level, and
        the used bits are rounded.
-     - ``echo_cancel_0m`` prints the coefficient-quantization share.
-       Planned: the same print with adapted coefficients.
+     - ``echo_cancel_0m`` prints the coefficient-quantization share;
+       ``adapt_all_0m`` and ``adapt_residual`` measure the residual echo with
+       adapted coefficients.
    * - 12
      - A 1.5 times SER ratio cannot be resolved without enough errors.
      - medium
@@ -127,7 +128,9 @@ the test plan (``doc/test_plan.rst``).
      - IDLE and the maxwait restart reinitialized frozen coefficients.
      - medium
      - A frozen coefficient changes only by an APB load.
-     - Not built yet. Planned: freeze assertion through IDLE and restarts.
+     - Partly: ``adapt_freeze`` reads every coefficient back while frozen and
+       the checkers assert that a disabled unit changes only by a load.
+       Planned: the same through IDLE and restarts, with the sequencer.
    * - 14
      - The training slicer used -1, 0, +1, but a 1000BASE-T partner trains
        with -2, 0, +2, so the gain trim settled at half scale and PAM5 frames

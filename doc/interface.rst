@@ -247,6 +247,29 @@ state except the two cases in `Wait states`_.
      - RO, write clears
      - 0x0000_0000
      - [15:0] canceller-sum saturations of pair ``p``
+   * - 0x070
+     - ADAPT_CTRL
+     - RW
+     - 0x0000_0000
+     - [4:0] MASK: bit 0 echo, 1 NEXT, 2 FFE, 3 DFE, 4 gain trim;
+       [8] RESIDUAL: echo and NEXT adapt from the residual instead of the
+       slicer error
+   * - 0x074
+     - ADAPT_STEP
+     - RW
+     - 0x0000_0000
+     - step shifts: [4:0] echo, [9:5] NEXT, [14:10] FFE, [19:15] DFE,
+       [24:20] gain trim
+   * - 0x078
+     - FREEZE
+     - RW
+     - 0x0000_0000
+     - [4:0] per unit as in MASK, [31] GLOBAL
+   * - 0x080 + 4p
+     - CNT_CLAMP[p]
+     - RO, write clears
+     - 0x0000_0000
+     - [15:0] symbols of pair ``p`` whose updates clamped a coefficient
 
 Fields not listed read as zero and ignore writes. A read returns the value that
 the register holds in the cycle in which the transfer completes. A register
@@ -284,6 +307,9 @@ includes it.
    * - CNT_ILLEGAL_PHASE
      - illegal code on ``ctl_dsp_phase`` in cycle ``q``
      - ``q + 1``
+   * - CNT_CLAMP
+     - an update of symbol ``2n`` or ``2n+1`` that clamped a coefficient
+     - ``n + 10``
 
 A clear written in the same cycle as the count keeps that cycle's events.
 
@@ -353,6 +379,9 @@ Let the write complete at the end of cycle C0.
    * - CANCEL_SHIFT
      - estimates of symbols ``2n``, ``2n+1`` use the shift held in cycle
        ``n + 6``
+   * - ADAPT_CTRL, ADAPT_STEP, FREEZE
+     - updates computed in cycle C1 and later (the updates of symbols ``2n``,
+       ``2n+1`` are computed in cycle ``n + 9``)
    * - ``ctl_dsp_phase``, ``ctl_dsp_role``
      - a phase on the port in cycle ``q`` is held from cycle ``q + 1`` and
        selects the slicer set of the symbols sliced from cycle ``q + 1``
@@ -374,6 +403,11 @@ Requests that meet
        written
    * - Counter cleared while it counts
      - the counter takes the events of that cycle
+   * - LOAD and an LMS update of one coefficient in one cycle
+     - the load wins and the update is discarded; a clamp of the discarded
+       update is still counted
+   * - READ of an adapting coefficient
+     - the value held in cycle C1
    * - DESKEW changed in traffic
      - as in the table above, one skip or repeat per pair at the change
    * - Illegal code on ``ctl_dsp_phase``

@@ -385,6 +385,95 @@ setting is read in one fixed cycle:
    * - Deskew for RX port cycle ``q``
      - ``q - 1``
 
+Adaptation
+----------
+
+Every adaptive coefficient is updated by LMS from the error of its own pair. The
+updates are defined serially, symbol by symbol, and each update is applied at a
+fixed cycle, so that the coefficient that any symbol uses follows from the
+coefficient read-cycle table.
+
+Error and update timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The error of symbol ``m`` is the slicer error ``e[m]`` or, for echo and NEXT
+when ADAPT_CTRL.RESIDUAL is set, the residual ``r[m]``. Both are in registers in
+cycle ``m div 2 + 9``. Every update that symbol ``m`` makes is computed in that
+cycle and written at its end, so it is used by every read from cycle
+``m div 2 + 10`` on. The two symbols of a cycle update in symbol order: where both
+update the same coefficient (FFE, gain trim, DFE), the odd symbol's update is
+applied to the result of the even symbol's update, each with its own clamp.
+
+The adaptation mask, the step shifts, the error source and the freeze bits are
+read in the same cycle ``m div 2 + 9``. An APB load of a coefficient in the same
+cycle as an update of that coefficient wins, and the update is discarded.
+
+Update step
+~~~~~~~~~~~
+
+Every update has the form::
+
+    stored <- clamp(stored + sgn * rnd(err * rho * 2**B, u), range)
+
+where ``err`` is the error (s12.8), ``rho`` the regressor of the coefficient,
+``u`` the unit's step shift (0 to 31, register ADAPT_STEP), ``B`` a constant of
+the unit and ``sgn`` the descent direction of the unit. ``rnd(v, 0)`` is ``v``.
+A symbol whose updates clamp at least one coefficient of the pair is counted
+once in the pair's clamp counter, so the counter grows by at most two per
+cycle. The clamp is counted also when a same-cycle load replaces the update.
+
+.. list-table:: Update of each unit for symbol ``m``
+   :header-rows: 1
+
+   * - Unit
+     - Coefficients updated
+     - Regressor ``rho``
+     - ``B``
+     - ``sgn``
+   * - Echo
+     - ``W[k]`` for every ``k`` with ``k mod 4 = m mod 4`` (32 per symbol)
+     - ``t[m - L0 - k]``
+     - 10
+     - +1
+   * - NEXT
+     - ``V[j][k]`` for every ``j`` and every ``k`` with ``k mod 4 = m mod 4``
+       (36 per symbol)
+     - ``t_q[m - L0 - k]``, ``q = (p + 1 + j) mod 4``
+     - 10
+     - +1
+   * - FFE
+     - ``C[k]`` for every ``k`` except the main tap ``P``
+     - ``x[m + P - k]``
+     - 0
+     - -1
+   * - Gain trim
+     - ``G``
+     - ``a[m]``
+     - 10
+     - -1
+   * - DFE
+     - ``D[k]`` for ``k`` = 1 to 12
+     - ``a[m - k]``
+     - 10
+     - +1
+
+The signs follow from ``y = f - E - N - sum d a`` and ``f`` growing with every
+FFE tap and the gain trim. The gain trim uses the decision as its regressor,
+which has the sign of the true gradient ``y / g`` because ``g`` is positive and
+``a`` is the level nearest ``y``.
+
+With ``u`` = 10 and shift 0 an echo update moves a used coefficient by
+``err * t / 1024`` of its LSB, which is ``mu = 2**-13`` in level units. Each
+step of ``u`` halves ``mu``.
+
+Control
+~~~~~~~
+
+Until the start-up sequencer is built, software controls adaptation through
+three registers (ADAPT_CTRL, ADAPT_STEP and FREEZE of the interface document). A unit adapts for symbol ``m`` when its ADAPT_MASK bit is set
+and neither its FREEZE bit nor FREEZE.GLOBAL is set, all read in cycle
+``m div 2 + 9``. A frozen coefficient changes only by an APB load.
+
 Coefficient access
 ------------------
 
@@ -468,9 +557,9 @@ read values in cycle C2.
 Start-up rules
 --------------
 
-These rules bind the start-up sequencer, the adaptation and timing recovery,
-which are not built yet. The phase input, the role capture and the slicer
-symbol sets are built.
+These rules bind the start-up sequencer and timing recovery, which are not
+built yet. The phase input, the role capture, the slicer symbol sets and the
+adaptation under software control are built.
 
 * The phase input is registered. Codes 4 to 7 are illegal: the block keeps the
   last legal phase and counts each cycle that carries an illegal code. The role

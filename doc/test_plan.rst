@@ -69,18 +69,47 @@ list with long traffic.
    * - ``reset_traffic``
      - reset in mid-traffic and an APB access in the first cycle after reset
 
+Adaptation tests
+----------------
+
+These tests drive adaptation through ADAPT_CTRL, ADAPT_STEP and FREEZE, and the
+scoreboard checks every update bit for bit through the outputs and through
+coefficient reads.
+
+.. list-table:: Adaptation tests
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``adapt_each_unit``
+     - each unit adapting alone at 50 m from perturbed ideal coefficients, the
+       other units unchanged
+   * - ``adapt_all_0m``, ``adapt_all_100m``
+     - all units adapting together from perturbed ideal coefficients, SNR
+       against the double-precision model and, at 0 m, residual echo against
+       the 45 dB target
+   * - ``adapt_residual``
+     - echo and NEXT adapting from the residual with the partner silent at 0 m,
+       from zero coefficients, against the 45 dB target
+   * - ``adapt_freeze``
+     - frozen coefficients never change (every coefficient read back), loads in
+       traffic while adapting
+   * - ``adapt_clamps``
+     - clamps at both limits, CNT_CLAMP counted and cleared in traffic
+
 Unit testbench
 --------------
 
 ``dv/unit/dfe`` checks ``bgt_dfe_slicer`` against a serial DFE with random and
 directed cases: every tap at its range limits, runs of each level, saturation
 at both rails, both symbol sets and switches between them, exact threshold
-ties, loads in traffic and reset in mid-traffic.
+ties, loads in traffic, reset in mid-traffic, and DFE adaptation with every
+step shift, clamps at both limits, loads meeting updates and enable toggling.
 
 Planned tests
 -------------
 
-The start-up sequencer, the adaptation and timing recovery are not built yet.
+The start-up sequencer and timing recovery are not built yet.
 Their tests are planned as follows, together with the cases of the design
 review (``doc/design_review.rst``) that they cover.
 
@@ -95,8 +124,6 @@ review (``doc/design_review.rst``) that they cover.
    * - Follower start-up at 0, 50, 100 m and +150, -150 ppm
      - the same target, status dropped on entry to TRAINING and measured at the
        second OK, phase wraps absorbed with no symbol lost or repeated
-   * - Steady-state SNR and residual echo with adaptation
-     - the SNR and 45 dB targets with adapted coefficients
    * - SER at 100 m over 1e6 symbols per pair
      - the block's SER within 1.5 times the floating-point model's, both error
        counts printed

@@ -18,7 +18,7 @@ LINT_WAIVERS := $(wildcard $(RTL_DIR)/bgt_lint.vlt model/bgt_model_lint.vlt)
 OBJ_DIR := $(BUILD_ABS)/obj
 BINARY := $(OBJ_DIR)/Vbgt_tb_top
 CHANNEL_DIR := $(BUILD_ABS)/channels
-SOURCES := $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f model/*.sv model/*.svh tb/*.sv tb/*.svh tb/*.f tests/*.sv)
+SOURCES := $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f model/*.sv model/*.svh tb/*.sv tb/*.svh tb/*.f tests/*.sv tests/*.svh)
 
 VERILATOR_FLAGS := --binary --build -j 0 --timing --assert \
   --x-initial unique --x-assign unique --timescale 1ns/1ps \

@@ -19,6 +19,10 @@
 #define BGT_CNT_ILLEGAL_TX_OFFSET(p) (0x040u + 4u * (unsigned)(p))
 #define BGT_CNT_FFE_SAT_OFFSET(p)    (0x050u + 4u * (unsigned)(p))
 #define BGT_CNT_SUM_SAT_OFFSET(p)    (0x060u + 4u * (unsigned)(p))
+#define BGT_ADAPT_CTRL_OFFSET        0x070u
+#define BGT_ADAPT_STEP_OFFSET        0x074u
+#define BGT_FREEZE_OFFSET            0x078u
+#define BGT_CNT_CLAMP_OFFSET(p)      (0x080u + 4u * (unsigned)(p))
 
 #define BGT_NUM_PAIRS 4u
 
@@ -34,6 +38,9 @@
 #define BGT_COEF_WDATA_RESET        0x00000000u
 #define BGT_COEF_RDATA_RESET        0x00000000u
 #define BGT_COEF_CMD_RESET          0x00000000u
+#define BGT_ADAPT_CTRL_RESET        0x00000000u
+#define BGT_ADAPT_STEP_RESET        0x00000000u
+#define BGT_FREEZE_RESET            0x00000000u
 #define BGT_CNT_RESET               0x00000000u
 
 /* CTRL */
@@ -120,6 +127,33 @@
 #define BGT_COEF_CMD_READ 1u
 #define BGT_COEF_CMD_LOAD 2u
 
+/* Adaptation units, the bit of each in ADAPT_CTRL.MASK and FREEZE */
+#define BGT_ADAPT_UNIT_ECHO 0u
+#define BGT_ADAPT_UNIT_NEXT 1u
+#define BGT_ADAPT_UNIT_FFE  2u
+#define BGT_ADAPT_UNIT_DFE  3u
+#define BGT_ADAPT_UNIT_GAIN 4u
+#define BGT_ADAPT_UNITS     5u
+
+#define BGT_ADAPT_UNIT_BIT(u) (1u << (unsigned)(u))
+
+/* ADAPT_CTRL */
+#define BGT_ADAPT_CTRL_MASK_SHIFT     0u
+#define BGT_ADAPT_CTRL_MASK_MASK      0x0000001Fu
+#define BGT_ADAPT_CTRL_RESIDUAL_SHIFT 8u
+#define BGT_ADAPT_CTRL_RESIDUAL_MASK  0x00000100u
+
+/* ADAPT_STEP, one step shift per unit */
+#define BGT_ADAPT_STEP_SHIFT(u) (5u * (unsigned)(u))
+#define BGT_ADAPT_STEP_MASK(u)  (0x1Fu << BGT_ADAPT_STEP_SHIFT(u))
+#define BGT_ADAPT_STEP_MAX      31u
+
+/* FREEZE */
+#define BGT_FREEZE_UNIT_SHIFT   0u
+#define BGT_FREEZE_UNIT_MASK    0x0000001Fu
+#define BGT_FREEZE_GLOBAL_SHIFT 31u
+#define BGT_FREEZE_GLOBAL_MASK  0x80000000u
+
 /* Counters */
 #define BGT_CNT_MASK 0x0000FFFFu
 #define BGT_CNT_MAX  65535u
@@ -131,5 +165,18 @@
    (((unsigned)(filter) << BGT_COEF_ADDR_FILTER_SHIFT) &                       \
     BGT_COEF_ADDR_FILTER_MASK) |                                               \
    (((unsigned)(tap) << BGT_COEF_ADDR_TAP_SHIFT) & BGT_COEF_ADDR_TAP_MASK))
+
+/* Build an ADAPT_STEP word from the step shift of every unit */
+#define BGT_ADAPT_STEP(echo, next, ffe, dfe, gain)                    \
+  ((((unsigned)(echo) << BGT_ADAPT_STEP_SHIFT(BGT_ADAPT_UNIT_ECHO)) & \
+    BGT_ADAPT_STEP_MASK(BGT_ADAPT_UNIT_ECHO)) |                       \
+   (((unsigned)(next) << BGT_ADAPT_STEP_SHIFT(BGT_ADAPT_UNIT_NEXT)) & \
+    BGT_ADAPT_STEP_MASK(BGT_ADAPT_UNIT_NEXT)) |                       \
+   (((unsigned)(ffe) << BGT_ADAPT_STEP_SHIFT(BGT_ADAPT_UNIT_FFE)) &   \
+    BGT_ADAPT_STEP_MASK(BGT_ADAPT_UNIT_FFE)) |                        \
+   (((unsigned)(dfe) << BGT_ADAPT_STEP_SHIFT(BGT_ADAPT_UNIT_DFE)) &   \
+    BGT_ADAPT_STEP_MASK(BGT_ADAPT_UNIT_DFE)) |                        \
+   (((unsigned)(gain) << BGT_ADAPT_STEP_SHIFT(BGT_ADAPT_UNIT_GAIN)) & \
+    BGT_ADAPT_STEP_MASK(BGT_ADAPT_UNIT_GAIN)))
 
 #endif

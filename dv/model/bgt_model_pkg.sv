@@ -34,7 +34,8 @@ package bgt_model_pkg;
     COUNT_ILLEGAL_PHASE,
     COUNT_ILLEGAL_TX,
     COUNT_FFE_SAT,
-    COUNT_SUM_SAT
+    COUNT_SUM_SAT,
+    COUNT_CLAMP
   } bgt_count_kind_e;
 
   // Arithmetic operators
@@ -87,6 +88,33 @@ package bgt_model_pkg;
     longint high;
     coef_range(unit, low, high);
     return int'(clamp(data, low, high));
+  endfunction
+
+  // Write a coefficient, clamped to its range
+  function automatic int coef_update(coef_unit_e unit, int stored, longint delta,
+                                     output bit clamped);
+    longint low;
+    longint high;
+    longint value = longint'(stored) + delta;
+    coef_range(unit, low, high);
+    clamped = value > high || value < low;
+    return int'(clamp(value, low, high));
+  endfunction
+
+  // LMS constants of each unit
+  function automatic int lms_scale(adapt_unit_e unit);
+    return unit == ADAPT_FFE ? 0 : 10;
+  endfunction
+
+  function automatic int lms_sign(adapt_unit_e unit);
+    return unit == ADAPT_FFE || unit == ADAPT_GAIN ? -1 : 1;
+  endfunction
+
+  // Signed LMS step of one coefficient, sgn * rnd(err * rho * 2**B, u)
+  function automatic longint lms_delta(adapt_unit_e unit, int error, int regressor, int step);
+    longint product = longint'(error) * longint'(regressor) * (longint'(1) << lms_scale(unit));
+    longint rounded = step == 0 ? product : rnd(product, step);
+    return lms_sign(unit) * rounded;
   endfunction
 
   // Sign-extend the 24-bit load word

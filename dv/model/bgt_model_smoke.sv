@@ -5,7 +5,7 @@ module bgt_model_smoke;
   import bgt_pkg::*;
   import bgt_model_pkg::*;
 
-  localparam int SCRIPT_CYCLES = 90;
+  localparam int SCRIPT_CYCLES = 126;
   localparam int NO_FAULT = -1;
 
   // APB transfer of the script, with the response of a correct block
@@ -30,6 +30,15 @@ module bgt_model_smoke;
     int          afe_cycle;
     int          soft_cycle;
   } planted_fault_t;
+
+  // Port input of one pair and lane in one cycle
+  typedef struct {
+    int cycle;
+    int pair;
+    int lane;
+    int adc;
+    int tx;
+  } port_event_t;
 
   int passed = 0;
   int failed = 0;
@@ -189,6 +198,137 @@ module bgt_model_smoke;
     // Clamped loads
     expect_value("clamped FFE tap", 524255, model.coef_value(COEF_UNIT_FFE, 3, 0, 0));
     expect_value("clamped gain trim", 1048567, model.coef_value(COEF_UNIT_GAIN, 3, 0, 0));
+  endtask
+
+  function automatic port_event_t port_event(int cycle, int pair, int lane, int adc, int tx = 0);
+    port_event_t item;
+    item.cycle = cycle;
+    item.pair = pair;
+    item.lane = lane;
+    item.adc = adc;
+    item.tx = tx;
+    return item;
+  endfunction
+
+  // Step the model through last_cycle with zero inputs except the listed ones
+  function automatic void step_model(bgt_ref_model model, port_event_t events[$], int last_cycle);
+    int adc[4][2];
+    int tx [4][2];
+    while (model.cycle <= last_cycle) begin
+      foreach (adc[pair, lane]) begin
+        adc[pair][lane] = 0;
+        tx[pair][lane]  = 0;
+      end
+      foreach (events[index]) begin
+        if (events[index].cycle == model.cycle) begin
+          adc[events[index].pair][events[index].lane] = events[index].adc;
+          tx[events[index].pair][events[index].lane]  = events[index].tx;
+        end
+      end
+      model.step(adc, tx, int'(PHASE_IDLE), 0);
+    end
+  endfunction
+
+  function automatic int clamp_reads(bgt_ref_model model, int pair, int read_cycle);
+    return int'(model.counter_value(COUNT_CLAMP, pair, read_cycle));
+  endfunction
+
+  function automatic int unsigned step_field(adapt_unit_e unit, int step);
+    return unsigned'(step) << (STEP_W * int'(unit));
+  endfunction
+
+  // LMS updates worked out by hand, one model per group of units
+  task automatic adapt_cases();
+    bgt_ref_model ffe_model = new();
+    bgt_ref_model cancel_model = new();
+    bgt_ref_model dfe_model = new();
+    port_event_t events[$];
+
+    $display("smoke: adaptation cases");
+
+    // FFE step 4 and gain trim step 11 on pairs 0 and 1, errors 44 and -55
+    ffe_model.set_slicer_mode(0, int'(SLICER_PAM5));
+    ffe_model.set_adapt_ctrl(0, (1 << ADAPT_FFE) | (1 << ADAPT_GAIN));
+    ffe_model.set_adapt_step(0, step_field(ADAPT_FFE, 4) | step_field(ADAPT_GAIN, 11));
+    ffe_model.load_coef(9, COEF_UNIT_FFE, 1, 0, 3, -524000);
+    ffe_model.load_coef(10, COEF_UNIT_FFE, 1, 0, 5, 1000);
+    ffe_model.load_coef(10, COEF_UNIT_GAIN, 1, 0, 0, 70000);
+    events = '{
+        port_event(0, 0, 0, 300),
+        port_event(0, 0, 1, 201),
+        port_event(0, 1, 0, 300),
+        port_event(0, 1, 1, 201),
+        port_event(7, 0, 0, 500)
+    };
+    step_model(ffe_model, events, 9);
+    expect_value("e0[0]", 44, ffe_model.slicer_error(0, 0));
+    expect_value("e0[1]", -55, ffe_model.slicer_error(0, 1));
+    expect_value("C0[3] held in its update cycle", 0, ffe_model.coef_value(COEF_UNIT_FFE, 0, 0, 3));
+    expect_value("clamps pair 1 read in cycle 10", 0, clamp_reads(ffe_model, 1, 10));
+    step_model(ffe_model, events, 10);
+    expect_value("C0[3] from the even symbol", -553, ffe_model.coef_value(COEF_UNIT_FFE, 0, 0, 3));
+    expect_value("C0[5] from the odd symbol", 1031, ffe_model.coef_value(COEF_UNIT_FFE, 0, 0, 5));
+    expect_value("C0[4] main tap kept", 262144, ffe_model.coef_value(COEF_UNIT_FFE, 0, 0, 4));
+    expect_value("G0 with a rounding tie", 65541, ffe_model.coef_value(COEF_UNIT_GAIN, 0, 0, 0));
+    expect_value("C1[3] at the lower limit", -524255, ffe_model.coef_value(COEF_UNIT_FFE, 1, 0, 3));
+    expect_value("C1[5] load wins", 1000, ffe_model.coef_value(COEF_UNIT_FFE, 1, 0, 5));
+    expect_value("G1 load wins", 70000, ffe_model.coef_value(COEF_UNIT_GAIN, 1, 0, 0));
+    expect_value("clamp units of pair 1 symbol 0", 1 << ADAPT_FFE, ffe_model.clamp_mask(1, 0));
+    expect_value("clamp units of pair 1 symbol 1", 0, ffe_model.clamp_mask(1, 1));
+    expect_value("clamps pair 1 read in cycle 11", 1, clamp_reads(ffe_model, 1, 11));
+    expect_value("clamps pair 0", 0, int'(ffe_model.event_total(COUNT_CLAMP, 0)));
+    step_model(ffe_model, events, 14);
+    expect_value("f0[13] with the taps of cycle 9", 0, ffe_model.ffe_output(0, 13));
+    expect_value("f0[14]", 500, ffe_model.ffe_output(0, 14));
+    expect_value("f0[15] with the taps of cycle 10", 2, ffe_model.ffe_output(0, 15));
+
+    // Echo step 12 and NEXT step 5 from the residual, echo frozen from cycle 12
+    cancel_model.set_slicer_mode(0, int'(SLICER_PAM5));
+    cancel_model.set_adapt_ctrl(0, (1 << ADAPT_ECHO) | (1 << ADAPT_NEXT) | (1 << 8));
+    cancel_model.set_adapt_step(0, step_field(ADAPT_ECHO, 12) | step_field(ADAPT_NEXT, 5));
+    cancel_model.set_freeze(12, 1 << ADAPT_ECHO);
+    events = '{
+        port_event(0, 2, 0, 0, 2),
+        port_event(2, 2, 0, 300),
+        port_event(2, 2, 1, -301),
+        port_event(3, 2, 0, 300),
+        port_event(2, 3, 0, 300),
+        port_event(3, 3, 0, -200)
+    };
+    step_model(cancel_model, events, 12);
+    expect_value("e2[4]", 44, cancel_model.slicer_error(2, 4));
+    expect_value("r2[4]", 300, cancel_model.residual(2, 4));
+    expect_value("W2[0] from r2[4]", 150, cancel_model.coef_value(COEF_UNIT_ECHO, 2, 0, 0));
+    expect_value("W2[1] with a tie", -150, cancel_model.coef_value(COEF_UNIT_ECHO, 2, 0, 1));
+    expect_value("V3[2][0] from pair 2", 19200, cancel_model.coef_value(COEF_UNIT_NEXT, 3, 2, 0));
+    expect_value("V3[2][2] held in cycle 12", 0, cancel_model.coef_value(COEF_UNIT_NEXT, 3, 2, 2));
+    step_model(cancel_model, events, 13);
+    expect_value("V3[2][2] from r3[6]", -12800, cancel_model.coef_value(COEF_UNIT_NEXT, 3, 2, 2));
+    expect_value("W2[2] frozen", 0, cancel_model.coef_value(COEF_UNIT_ECHO, 2, 0, 2));
+    expect_value("V3[0][0] without a TX code", 0, cancel_model.coef_value(COEF_UNIT_NEXT, 3, 0, 0));
+
+    // DFE step 1 on pair 0, loads of d[1] and d[2] meeting the updates of symbols 0 and 1
+    dfe_model.set_slicer_mode(0, int'(SLICER_PAM5));
+    dfe_model.set_adapt_ctrl(0, 1 << ADAPT_DFE);
+    dfe_model.set_adapt_step(0, step_field(ADAPT_DFE, 1));
+    dfe_model.load_coef(10, COEF_UNIT_DFE, 0, 0, 0, 1000);
+    dfe_model.load_coef(10, COEF_UNIT_DFE, 0, 0, 1, 480000);
+    events = '{
+        port_event(0, 0, 0, 450),
+        port_event(0, 0, 1, 300),
+        port_event(1, 0, 0, 300),
+        port_event(1, 0, 1, -320)
+    };
+    step_model(dfe_model, events, 10);
+    expect_value("e0[3]", -64, dfe_model.slicer_error(0, 3));
+    expect_value("D0[1] load wins", 1000, dfe_model.coef_value(COEF_UNIT_DFE, 0, 0, 0));
+    expect_value("clamps pair 0 read in cycle 11", 0, clamp_reads(dfe_model, 0, 11));
+    step_model(dfe_model, events, 11);
+    expect_value("D0[1] after both symbols", -9240, dfe_model.coef_value(COEF_UNIT_DFE, 0, 0, 0));
+    expect_value("D0[2] clamped, then odd", 491487, dfe_model.coef_value(COEF_UNIT_DFE, 0, 0, 1));
+    expect_value("D0[3] from the odd symbol", -65536, dfe_model.coef_value(COEF_UNIT_DFE, 0, 0, 2));
+    expect_value("clamp units of pair 0 symbol 2", 1 << ADAPT_DFE, dfe_model.clamp_mask(0, 2));
+    expect_value("clamps pair 0 read in cycle 12", 1, clamp_reads(dfe_model, 0, 12));
   endtask
 
   // Counter boundaries, clear and saturation
@@ -421,6 +561,93 @@ module bgt_model_smoke;
     item.data = 'h1505;
     item.error = 0;
     script.push_back(item);
+
+    // Adaptation registers with unused bits set, DFE of every pair adapting with step 0
+    item.setup = 84;
+    item.write = 1;
+    item.address = 'h074;
+    item.data = 'hFFF0_7FFF;
+    script.push_back(item);
+    item.setup = 86;
+    item.address = 'h070;
+    item.data = 'hFFFF_FE08;
+    script.push_back(item);
+    item.setup = 88;
+    item.write = 0;
+    item.data  = 'h0000_0008;
+    script.push_back(item);
+    item.setup = 90;
+    item.address = 'h074;
+    item.data = 'h01F0_7FFF;
+    script.push_back(item);
+    item.setup = 92;
+    item.write = 1;
+    item.address = 'h020;
+    item.data = 'h0003_0000;
+    script.push_back(item);
+    item.setup = 94;
+    item.write = 0;
+    item.address = 'h078;
+    item.data = 0;
+    script.push_back(item);
+    item.setup   = 96;
+    item.address = 'h07C;
+    item.error   = 1;
+    script.push_back(item);
+    item.error   = 0;
+
+    // Clamps of symbols 184 and 185 on pair 2, counted in cycle 102
+    item.setup   = 98;
+    item.address = 'h088;
+    script.push_back(item);
+    item.setup = 101;
+    script.push_back(item);
+    item.setup = 102;
+    item.data  = 2;
+    script.push_back(item);
+
+    // Read d[1] of pair 0 in C1 = 106, between its updates of cycles 105 and 106
+    item.setup = 104;
+    item.write = 1;
+    item.address = 'h02C;
+    item.data = 1;
+    script.push_back(item);
+    item.setup = 106;
+    item.address = 'h078;
+    item.data = 'hFFFF_FFFF;
+    script.push_back(item);
+    item.setup = 108;
+    item.write = 0;
+    item.address = 'h028;
+    item.data = 90112;
+    script.push_back(item);
+    item.setup = 110;
+    item.address = 'h078;
+    item.data = 'h8000_001F;
+    script.push_back(item);
+    item.setup = 112;
+    item.write = 1;
+    item.address = 'h088;
+    item.data = 0;
+    script.push_back(item);
+    item.setup = 114;
+    item.write = 0;
+    script.push_back(item);
+    item.setup   = 116;
+    item.address = 'h080;
+    script.push_back(item);
+
+    // Frozen from cycle 108, d[1] keeps the result of the update of cycle 107
+    item.setup = 118;
+    item.write = 1;
+    item.address = 'h02C;
+    item.data = 1;
+    script.push_back(item);
+    item.setup = 122;
+    item.write = 0;
+    item.address = 'h028;
+    item.data = 233472;
+    script.push_back(item);
   endfunction
 
   // Port inputs of one cycle of the script
@@ -452,6 +679,19 @@ module bgt_model_smoke;
     if (cycle == 33) s.phase = 7;
     if (cycle == 34) s.phase = 5;
     if (cycle == 46) s.phase = 4;
+
+    // Full-scale sample 185 on pair 2 saturates y[183] to y[185]
+    if (cycle == 92) s.adc[2][1] = 511;
+
+    // Errors -62, 44, 44 and -64 on pair 0, symbols 192 to 195
+    if (cycle == 96) begin
+      s.adc[0][0] = 450;
+      s.adc[0][1] = 300;
+    end
+    if (cycle == 97) begin
+      s.adc[0][0] = 300;
+      s.adc[0][1] = -320;
+    end
   endfunction
 
   // Loads and settings of the script, as the correct block applies them
@@ -462,6 +702,9 @@ module bgt_model_smoke;
     shadow.load_coef(23, COEF_UNIT_FFE, 2, 0, 4, 'h7F_FFFF);
     shadow.load_coef(59, COEF_UNIT_GAIN, 1, 0, 0, -8388608);
     shadow.set_slicer_mode(68, int'(SLICER_RESERVED));
+    shadow.set_adapt_step(86, 'h01F0_7FFF);
+    shadow.set_adapt_ctrl(88, 'h0000_0008);
+    shadow.set_freeze(108, 'h8000_001F);
   endfunction
 
   // Feed one scripted run to a fresh scoreboard and return its error count
@@ -612,6 +855,19 @@ module bgt_model_smoke;
     faults.push_back(response_fault("PSLVERR on a legal write", 34, 0, 1));
     faults.push_back(response_fault("read outside the map accepted", 38, 0, 0));
 
+    // Adaptation registers, clamp counter and reads of adapting taps
+    faults.push_back(response_fault("ADAPT_CTRL read back unmasked", 42, 'hFFFF_FE08));
+    faults.push_back(response_fault("ADAPT_STEP gain field lost", 43, 'h0000_7FFF));
+    faults.push_back(response_fault("offset 0x07C accepted", 46, 0, 0));
+    faults.push_back(response_fault("clamps counted early", 48, 2));
+    faults.push_back(response_fault("clamps counted late", 49, 0));
+    faults.push_back(response_fault("two clamping symbols counted once", 49, 1));
+    faults.push_back(response_fault("adapting tap captured in C0", 52, 0));
+    faults.push_back(response_fault("adapting tap captured in C2", 52, 69632));
+    faults.push_back(response_fault("FREEZE read back unmasked", 53, 'hFFFF_FFFF));
+    faults.push_back(response_fault("clamp counter clear ignored", 55, 2));
+    faults.push_back(response_fault("frozen tap still adapting", 58, 151552));
+
     // Wait states, AFE outputs and the RX port
     fault = no_fault("no wait state on COEF_RDATA while BUSY");
     fault.errors = 1;
@@ -647,6 +903,7 @@ module bgt_model_smoke;
 
   initial begin
     model_cases();
+    adapt_cases();
     counter_cases();
     scoreboard_cases();
     $display("%0d passed, %0d failed", passed, failed);

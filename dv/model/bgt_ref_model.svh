@@ -5,7 +5,10 @@ typedef enum int {
   CHANGE_SHAPER,
   CHANGE_CANCEL_SHIFT,
   CHANGE_DESKEW,
-  CHANGE_SLICER_MODE
+  CHANGE_SLICER_MODE,
+  CHANGE_ADAPT_CTRL,
+  CHANGE_ADAPT_STEP,
+  CHANGE_FREEZE
 } bgt_change_kind_e;
 
 typedef struct {
@@ -28,6 +31,7 @@ class bgt_ref_model;
   localparam int FFE_SAT_COUNT_CYCLE = 7;
   localparam int SUM_SAT_COUNT_CYCLE = 9;
   localparam int ILLEGAL_PHASE_COUNT_CYCLE = 1;
+  localparam int CLAMP_COUNT_CYCLE = LMS_UPDATE_CYCLE + 1;
 
   // Configuration and coefficients held in the current cycle
   int               cycle;
@@ -47,6 +51,13 @@ class bgt_ref_model;
 
   bgt_change_t      changes             [        $];
 
+  // Adaptation settings held in the current cycle
+  int               adapt_mask;
+  bit               adapt_residual;
+  int               adapt_step_word;
+  int               freeze_mask;
+  bit               freeze_global;
+
   // Symbol streams, indexed by symbol mod RING
   int               adc                 [NUM_PAIRS] [        RING];
   int               code                [NUM_PAIRS] [        RING];
@@ -58,6 +69,9 @@ class bgt_ref_model;
   longint           echo_est            [NUM_PAIRS] [        RING];
   longint           next_est            [NUM_PAIRS] [        RING];
   bgt_dfe_ref       dfe                 [NUM_PAIRS];
+
+  // Units whose update clamped a coefficient, one bit per adapt_unit_e, by symbol mod RING
+  int               clamp_units         [NUM_PAIRS] [        RING];
 
   // Port values of the next cycle
   int               dac_port            [NUM_PAIRS] [       LANES];
@@ -71,6 +85,7 @@ class bgt_ref_model;
   bgt_event_counter illegal_tx_count    [NUM_PAIRS];
   bgt_event_counter ffe_sat_count       [NUM_PAIRS];
   bgt_event_counter sum_sat_count       [NUM_PAIRS];
+  bgt_event_counter clamp_count         [NUM_PAIRS];
 
   function new();
     illegal_phase_count = new();
@@ -79,6 +94,7 @@ class bgt_ref_model;
       illegal_tx_count[pair] = new();
       ffe_sat_count[pair] = new();
       sum_sat_count[pair] = new();
+      clamp_count[pair] = new();
     end
     reset();
   endfunction
@@ -91,6 +107,11 @@ class bgt_ref_model;
     slicer_mode = int'(SLICER_BY_PHASE);
     phase_held = int'(PHASE_IDLE);
     role_held = int'(ROLE_FOLLOWER);
+    adapt_mask = 0;
+    adapt_residual = 0;
+    adapt_step_word = 0;
+    freeze_mask = 0;
+    freeze_global = 0;
     changes.delete();
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       echo_shift[pair] = 0;
@@ -114,6 +135,7 @@ class bgt_ref_model;
         next_sum[pair][index] = 0;
         echo_est[pair][index] = 0;
         next_est[pair][index] = 0;
+        clamp_units[pair][index] = 0;
       end
       dfe[pair].reset();
       for (int lane = 0; lane < LANES; lane++) begin
@@ -125,6 +147,7 @@ class bgt_ref_model;
       illegal_tx_count[pair].reset();
       ffe_sat_count[pair].reset();
       sum_sat_count[pair].reset();
+      clamp_count[pair].reset();
     end
     valid_port = 0;
     illegal_phase_count.reset();
@@ -197,6 +220,46 @@ class bgt_ref_model;
     changes.push_back(change);
   endfunction
 
+  // Adaptation registers, as written
+  function void set_adapt_ctrl(int effective_cycle, int unsigned value);
+    bgt_change_t change;
+    change.cycle = effective_cycle;
+    change.kind = CHANGE_ADAPT_CTRL;
+    change.unit = COEF_UNIT_ECHO;
+    change.pair = 0;
+    change.filter = 0;
+    change.tap = 0;
+    change.value = int'(value);
+    change.second_value = 0;
+    changes.push_back(change);
+  endfunction
+
+  function void set_adapt_step(int effective_cycle, int unsigned value);
+    bgt_change_t change;
+    change.cycle = effective_cycle;
+    change.kind = CHANGE_ADAPT_STEP;
+    change.unit = COEF_UNIT_ECHO;
+    change.pair = 0;
+    change.filter = 0;
+    change.tap = 0;
+    change.value = int'(value);
+    change.second_value = 0;
+    changes.push_back(change);
+  endfunction
+
+  function void set_freeze(int effective_cycle, int unsigned value);
+    bgt_change_t change;
+    change.cycle = effective_cycle;
+    change.kind = CHANGE_FREEZE;
+    change.unit = COEF_UNIT_ECHO;
+    change.pair = 0;
+    change.filter = 0;
+    change.tap = 0;
+    change.value = int'(value);
+    change.second_value = 0;
+    changes.push_back(change);
+  endfunction
+
   // Stored coefficient as held in the current cycle
   function int coef_value(coef_unit_e unit, int pair, int filter, int tap);
     case (unit)
@@ -253,12 +316,18 @@ class bgt_ref_model;
     return dfe[pair].residual_at(symbol);
   endfunction
 
+  // Units whose update for this symbol clamped a coefficient
+  function int clamp_mask(int pair, int symbol);
+    return symbol < 0 ? 0 : clamp_units[pair][slot(symbol)];
+  endfunction
+
   function bgt_event_counter counter(bgt_count_kind_e kind, int pair);
     case (kind)
       COUNT_ILLEGAL_PHASE: return illegal_phase_count;
       COUNT_ILLEGAL_TX:    return illegal_tx_count[pair];
       COUNT_FFE_SAT:       return ffe_sat_count[pair];
-      default:             return sum_sat_count[pair];
+      COUNT_SUM_SAT:       return sum_sat_count[pair];
+      default:             return clamp_count[pair];
     endcase
   endfunction
 
@@ -304,7 +373,16 @@ class bgt_ref_model;
           next_shift[change.pair] = change.second_value;
         end
         CHANGE_DESKEW: deskew[change.pair] = change.value;
-        default: slicer_mode = change.value;
+        CHANGE_SLICER_MODE: slicer_mode = change.value;
+        CHANGE_ADAPT_CTRL: begin
+          adapt_mask = change.value & 'h1F;
+          adapt_residual = change.value[8];
+        end
+        CHANGE_ADAPT_STEP: adapt_step_word = change.value;
+        default: begin
+          freeze_mask   = change.value & 'h1F;
+          freeze_global = change.value[31];
+        end
       endcase
     end
     changes = kept;
@@ -414,9 +492,109 @@ class bgt_ref_model;
     end
   endfunction
 
+  // Cycle n+9: LMS updates
+  function int adapt_step(adapt_unit_e unit);
+    return (adapt_step_word >> (STEP_W * unit)) & ((1 << STEP_W) - 1);
+  endfunction
+
+  function bit adapts(adapt_unit_e unit);
+    return ((adapt_mask & ~freeze_mask) >> unit) % 2 == 1 && !freeze_global;
+  endfunction
+
+  function bit adapt_echo(int pair, int symbol, int error);
+    int newest = symbol - CANCEL_WINDOW_START;
+    bit clamped = 0;
+    for (int k = symbol % 4; k < EC_TAPS; k += 4) begin
+      bit hit;
+      longint delta = lms_delta(
+          ADAPT_ECHO, error, tx_code(pair, newest - k), adapt_step(ADAPT_ECHO)
+      );
+      echo_coef[pair][k] = coef_update(COEF_UNIT_ECHO, echo_coef[pair][k], delta, hit);
+      clamped |= hit;
+    end
+    return clamped;
+  endfunction
+
+  function bit adapt_next(int pair, int symbol, int error);
+    int newest = symbol - CANCEL_WINDOW_START;
+    bit clamped = 0;
+    for (int filter = 0; filter < NEXT_FILTERS; filter++) begin
+      int source = (pair + 1 + filter) % NUM_PAIRS;
+      for (int k = symbol % 4; k < NEXT_TAPS; k += 4) begin
+        bit hit;
+        longint delta = lms_delta(
+            ADAPT_NEXT, error, tx_code(source, newest - k), adapt_step(ADAPT_NEXT)
+        );
+        next_coef[pair][filter][k] =
+            coef_update(COEF_UNIT_NEXT, next_coef[pair][filter][k], delta, hit);
+        clamped |= hit;
+      end
+    end
+    return clamped;
+  endfunction
+
+  function bit adapt_ffe(int pair, int symbol, int error);
+    bit clamped = 0;
+    for (int k = 0; k < FFE_TAPS; k++) begin
+      bit hit;
+      longint delta;
+      if (k == FFE_CURSOR) continue;
+      delta = lms_delta(ADAPT_FFE, error, adc_sample(pair, symbol + FFE_CURSOR - k),
+                        adapt_step(ADAPT_FFE));
+      ffe_coef[pair][k] = coef_update(COEF_UNIT_FFE, ffe_coef[pair][k], delta, hit);
+      clamped |= hit;
+    end
+    return clamped;
+  endfunction
+
+  function bit adapt_gain(int pair, int symbol, int error);
+    bit clamped;
+    longint delta = lms_delta(ADAPT_GAIN, error, decision(pair, symbol), adapt_step(ADAPT_GAIN));
+    gain_coef[pair] = coef_update(COEF_UNIT_GAIN, gain_coef[pair], delta, clamped);
+    return clamped;
+  endfunction
+
+  function bit adapt_dfe(int pair, int symbol, int error);
+    bit clamped = 0;
+    for (int k = 1; k <= DFE_TAPS; k++) begin
+      bit hit;
+      longint delta = lms_delta(
+          ADAPT_DFE, error, decision(pair, symbol - k), adapt_step(ADAPT_DFE)
+      );
+      dfe_coef[pair][k-1] = coef_update(COEF_UNIT_DFE, dfe_coef[pair][k-1], delta, hit);
+      clamped |= hit;
+    end
+    return clamped;
+  endfunction
+
+  // Update every pair from the symbols 2n and 2n+1, even first
+  function void adapt(int n);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int symbol = 2 * n + lane;
+        int error = slicer_error(pair, symbol);
+        int cancel_error = adapt_residual ? residual(pair, symbol) : error;
+        bit clamped[ADAPT_UNITS] = '{default: 0};
+        int mask = 0;
+        if (adapts(ADAPT_ECHO)) clamped[ADAPT_ECHO] = adapt_echo(pair, symbol, cancel_error);
+        if (adapts(ADAPT_NEXT)) clamped[ADAPT_NEXT] = adapt_next(pair, symbol, cancel_error);
+        if (adapts(ADAPT_FFE)) clamped[ADAPT_FFE] = adapt_ffe(pair, symbol, error);
+        if (adapts(ADAPT_DFE)) clamped[ADAPT_DFE] = adapt_dfe(pair, symbol, error);
+        if (adapts(ADAPT_GAIN)) clamped[ADAPT_GAIN] = adapt_gain(pair, symbol, error);
+        foreach (clamped[unit]) mask |= int'(clamped[unit]) << unit;
+        clamp_units[pair][slot(symbol)] = mask;
+        if (mask != 0) clamp_count[pair].add(n + CLAMP_COUNT_CYCLE);
+      end
+    end
+  endfunction
+
   // Advance one clock cycle with the port inputs of that cycle
   function void step(int adc_in[4][2], int tx_in[4][2], int phase_code, bit role);
     bit training;
+
+    // The updates of the previous cycle are written at its end. They are applied here, before the
+    // loads of this cycle so that a load wins, and after coef_value() has seen the previous cycle.
+    if (cycle > LMS_UPDATE_CYCLE) adapt(cycle - 1 - LMS_UPDATE_CYCLE);
     apply_changes();
     training = training_set();
 
@@ -468,6 +646,7 @@ class bgt_ref_model;
       illegal_tx_count[pair].settle(cycle);
       ffe_sat_count[pair].settle(cycle);
       sum_sat_count[pair].settle(cycle);
+      clamp_count[pair].settle(cycle);
     end
     cycle++;
   endfunction

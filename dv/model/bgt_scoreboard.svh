@@ -21,6 +21,11 @@ class bgt_scoreboard;
   localparam int ADDR_CNT_ILLEGAL_TX = 'h040;
   localparam int ADDR_CNT_FFE_SAT = 'h050;
   localparam int ADDR_CNT_SUM_SAT = 'h060;
+  localparam int ADDR_ADAPT_CTRL = 'h070;
+  localparam int ADDR_ADAPT_STEP = 'h074;
+  localparam int ADDR_FREEZE = 'h078;
+  localparam int ADDR_CNT_CLAMP = 'h080;
+  localparam int ADDR_LAST_COUNTER = ADDR_CNT_CLAMP + 4 * (NUM_PAIRS - 1);
 
   localparam int unsigned ID_VALUE = 'h4247_5401;
   localparam int unsigned AFE_RESET = 'h0000_2000;
@@ -29,6 +34,9 @@ class bgt_scoreboard;
   localparam int unsigned SHAPER_MASK = 'h0000_7F7F;
   localparam int unsigned COEF_ADDR_MASK = 'h0007_337F;
   localparam int unsigned COEF_WDATA_MASK = 'h00FF_FFFF;
+  localparam int unsigned ADAPT_CTRL_MASK = 'h0000_011F;
+  localparam int unsigned ADAPT_STEP_MASK = 'h01FF_FFFF;
+  localparam int unsigned FREEZE_MASK = 'h8000_001F;
 
   string        instance_name;
   bgt_ref_model reference;
@@ -56,6 +64,9 @@ class bgt_scoreboard;
   int unsigned  coef_addr_reg;
   int unsigned  coef_wdata_reg;
   int unsigned  coef_rdata_reg;
+  int unsigned  adapt_ctrl_reg;
+  int unsigned  adapt_step_reg;
+  int unsigned  freeze_reg;
 
   // Coefficient command in flight
   bit           command_active;
@@ -114,6 +125,9 @@ class bgt_scoreboard;
     coef_addr_reg = 0;
     coef_wdata_reg = 0;
     coef_rdata_reg = 0;
+    adapt_ctrl_reg = 0;
+    adapt_step_reg = 0;
+    freeze_reg = 0;
     command_active = 0;
     command_cycle = 0;
     command_read = 0;
@@ -283,7 +297,8 @@ class bgt_scoreboard;
   function bit in_map(int offset);
     return offset <= ADDR_CANCEL_SHIFT ||
            (offset >= ADDR_COEF_ADDR && offset <= ADDR_CNT_ILLEGAL_PHASE) ||
-           (offset >= ADDR_CNT_ILLEGAL_TX && offset <= ADDR_CNT_SUM_SAT + 4 * (NUM_PAIRS - 1));
+           (offset >= ADDR_CNT_ILLEGAL_TX && offset <= ADDR_FREEZE) ||
+           (offset >= ADDR_CNT_CLAMP && offset <= ADDR_LAST_COUNTER);
   endfunction
 
   function bit counter_at(int offset, output bgt_count_kind_e kind, output int pair);
@@ -293,11 +308,12 @@ class bgt_scoreboard;
       pair = 0;
       return 1;
     end
-    if (offset < ADDR_CNT_ILLEGAL_TX || offset > ADDR_CNT_SUM_SAT + 4 * (NUM_PAIRS - 1)) return 0;
     case (offset & 'hFF0)
       ADDR_CNT_ILLEGAL_TX: kind = COUNT_ILLEGAL_TX;
       ADDR_CNT_FFE_SAT:    kind = COUNT_FFE_SAT;
-      default:             kind = COUNT_SUM_SAT;
+      ADDR_CNT_SUM_SAT:    kind = COUNT_SUM_SAT;
+      ADDR_CNT_CLAMP:      kind = COUNT_CLAMP;
+      default:             return 0;
     endcase
     return 1;
   endfunction
@@ -315,6 +331,9 @@ class bgt_scoreboard;
       ADDR_COEF_WDATA:   return coef_wdata_reg;
       ADDR_COEF_RDATA:   return coef_rdata_reg;
       ADDR_COEF_CMD:     return {31'b0, busy()};
+      ADDR_ADAPT_CTRL:   return adapt_ctrl_reg;
+      ADDR_ADAPT_STEP:   return adapt_step_reg;
+      ADDR_FREEZE:       return freeze_reg;
       default:           return 0;
     endcase
   endfunction
@@ -398,6 +417,18 @@ class bgt_scoreboard;
           reference.set_cancel_shift(cycle + 1, index, (data >> (4 * index)) & 3,
                                      (data >> (4 * index + 2)) & 3);
         end
+      end
+      ADDR_ADAPT_CTRL: begin
+        adapt_ctrl_reg = data & ADAPT_CTRL_MASK;
+        reference.set_adapt_ctrl(cycle + 1, adapt_ctrl_reg);
+      end
+      ADDR_ADAPT_STEP: begin
+        adapt_step_reg = data & ADAPT_STEP_MASK;
+        reference.set_adapt_step(cycle + 1, adapt_step_reg);
+      end
+      ADDR_FREEZE: begin
+        freeze_reg = data & FREEZE_MASK;
+        reference.set_freeze(cycle + 1, freeze_reg);
       end
       ADDR_COEF_ADDR: coef_addr_reg = data & COEF_ADDR_MASK;
       ADDR_COEF_WDATA: coef_wdata_reg = data & COEF_WDATA_MASK;

@@ -69,6 +69,34 @@ class bgt_tb_coef_file;
     endcase
   endfunction
 
+  function void set_word(int unit, int pair, int filter, int tap, int value);
+    case (unit)
+      0: echo[pair][tap] = value;
+      1: next[pair][filter][tap] = value;
+      2: ffe[pair][tap] = value;
+      3: dfe[pair][tap] = value;
+      default: gain[pair] = value;
+    endcase
+  endfunction
+
+  function bgt_tb_coef_file copy();
+    bgt_tb_coef_file twin;
+    twin = new();
+    twin.afe_phase = afe_phase;
+    twin.afe_gain = afe_gain;
+    twin.delay = delay;
+    twin.deskew = deskew;
+    twin.echo_shift = echo_shift;
+    twin.next_shift = next_shift;
+    twin.gain = gain;
+    twin.ffe = ffe;
+    twin.echo = echo;
+    twin.next = next;
+    twin.dfe = dfe;
+    twin.metric = metric;
+    return twin;
+  endfunction
+
   // Used values of the FFE taps and the gain trim
   function real ffe_used(int pair, int tap);
     return real'(round_shift(longint'(ffe[pair][tap]), FFE_DROP));

@@ -20,10 +20,19 @@ package bgt_tb_pkg;
   localparam int REG_CNT_ILLEGAL_TX = 'h040;
   localparam int REG_CNT_FFE_SAT = 'h050;
   localparam int REG_CNT_SUM_SAT = 'h060;
+  localparam int REG_ADAPT_CTRL = 'h070;
+  localparam int REG_ADAPT_STEP = 'h074;
+  localparam int REG_FREEZE = 'h078;
+  localparam int REG_CNT_CLAMP = 'h080;
 
   localparam int unsigned ID_VALUE = 32'h4247_5401;
   localparam int AFE_RESET = 'h2000;
   localparam int SHAPER_RESET = 'h2060;
+
+  // Adaptation control fields
+  localparam int unsigned ADAPT_MASK_ALL = 32'h0000_001F;
+  localparam int unsigned ADAPT_RESIDUAL = 32'h0000_0100;
+  localparam int unsigned FREEZE_GLOBAL = 32'h8000_0000;
 
   // Coefficient ranges and counts per unit
   localparam int CANCEL_LIMIT = 8388095;
@@ -121,6 +130,37 @@ package bgt_tb_pkg;
     return value;
   endfunction
 
+  // Stored range of a unit
+  function automatic int coef_low(int unit);
+    case (unit)
+      0, 1: return -CANCEL_LIMIT;
+      2: return -FFE_LIMIT;
+      3: return -DFE_LIMIT;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int coef_high(int unit);
+    case (unit)
+      0, 1: return CANCEL_LIMIT;
+      2: return FFE_LIMIT;
+      3: return DFE_LIMIT;
+      default: return GAIN_LIMIT;
+    endcase
+  endfunction
+
+  function automatic int coef_clamp_int(int unit, longint value);
+    if (value < longint'(coef_low(unit))) return coef_low(unit);
+    if (value > longint'(coef_high(unit))) return coef_high(unit);
+    return int'(value);
+  endfunction
+
+  // ADAPT_STEP word from one shift per unit, in mask order
+  function automatic int unsigned adapt_step_word(int echo, int next, int ffe, int dfe, int gain);
+    return (echo & 'h1F) | ((next & 'h1F) << 5) | ((ffe & 'h1F) << 10) | ((dfe & 'h1F) << 15) |
+        ((gain & 'h1F) << 20);
+  endfunction
+
   typedef struct {
     int unit;
     int pair;
@@ -148,6 +188,18 @@ package bgt_tb_pkg;
       end
     end
     return slots;
+  endfunction
+
+  // Coefficients of the units and pairs named by two bit masks
+  function automatic coef_slot_list_t select_coefficients(int unit_mask, int pair_mask);
+    coef_slot_list_t every;
+    coef_slot_list_t chosen;
+    every = all_coefficients();
+    foreach (every[index]) begin
+      if (((unit_mask >> every[index].unit) & 1) != 0 && ((pair_mask >> every[index].pair) & 1) != 0)
+        chosen.push_back(every[index]);
+    end
+    return chosen;
   endfunction
 
   function automatic int coef_reset_value(int unit, int tap);

@@ -168,7 +168,7 @@ package bgt_tests_pkg;
   endtask
 
   // Echo and NEXT at the canceller input and after it, partner silent and noise off
-  task automatic measure_cancellation(bgt_tb_env env, string label, bit enforce);
+  task automatic measure_cancellation(bgt_tb_env env, string label, bit enforce, int count);
     real input_power;
     real residual;
     real clean;
@@ -176,7 +176,7 @@ package bgt_tests_pkg;
     real clean_ratio;
     env.clear_monitors();
     env.cancel_on = 1'b1;
-    env.cycles(env.scaled(3000, 50000));
+    env.cycles(count);
     env.cancel_on = 1'b0;
     env.note($sformatf(
              "%s: echo plus NEXT cancellation over %0d symbols per pair, powers in dB re 1 level squared",
@@ -230,7 +230,7 @@ package bgt_tests_pkg;
   task automatic test_echo_cancel(bgt_tb_env env);
     env.channel.noise_on = 1'b0;
     start_link(env, "0m", "0m", PARTNER_SILENT);
-    measure_cancellation(env, "0 m", 1'b1);
+    measure_cancellation(env, "0 m", 1'b1, env.scaled(3000, 50000));
   endtask
 
   // Echo that reaches the last taps of the 128-tap window
@@ -250,7 +250,7 @@ package bgt_tests_pkg;
                "pair %0d: largest used echo tap among taps 120 to 127 is %0d", pair, largest));
       env.check(largest >= 16, $sformatf("pair %0d: the echo does not reach the last taps", pair));
     end
-    measure_cancellation(env, "echo to the window edge", 1'b0);
+    measure_cancellation(env, "echo to the window edge", 1'b0, env.scaled(3000, 50000));
 
     // Traffic with the partner on
     env.channel.noise_on = 1'b1;
@@ -584,7 +584,11 @@ package bgt_tests_pkg;
       env.expect_reg(REG_CNT_ILLEGAL_TX + 4 * pair, 0);
       env.expect_reg(REG_CNT_FFE_SAT + 4 * pair, 0);
       env.expect_reg(REG_CNT_SUM_SAT + 4 * pair, 0);
+      env.expect_reg(REG_CNT_CLAMP + 4 * pair, 0);
     end
+    env.expect_reg(REG_ADAPT_CTRL, 0);
+    env.expect_reg(REG_ADAPT_STEP, 0);
+    env.expect_reg(REG_FREEZE, 0);
 
     // Writable fields
     env.write_reg(REG_CTRL, 32'hFFFF_FFFF);
@@ -609,12 +613,23 @@ package bgt_tests_pkg;
     env.write_reg(REG_AFE, AFE_RESET);
     env.write_reg(REG_SHAPER, SHAPER_RESET);
 
+    // Adaptation fields, frozen and with step shift 31 so that no coefficient moves
+    env.write_reg(REG_FREEZE, 32'hFFFF_FFFF);
+    env.expect_reg(REG_FREEZE, 32'h8000_001F);
+    env.write_reg(REG_ADAPT_STEP, 32'hFFFF_FFFF);
+    env.expect_reg(REG_ADAPT_STEP, 32'h01FF_FFFF);
+    env.write_reg(REG_ADAPT_CTRL, 32'hFFFF_FFFF);
+    env.expect_reg(REG_ADAPT_CTRL, 32'h0000_011F);
+    env.write_reg(REG_ADAPT_CTRL, 0);
+    env.write_reg(REG_FREEZE, 0);
+    env.write_reg(REG_ADAPT_STEP, 0);
+
     // Read-only registers and holes in the map
     env.write_reg(REG_ID, 0, 1'b1);
     env.write_reg(REG_STATUS, 32'hF, 1'b1);
     env.write_reg(REG_COEF_RDATA, 32'h1234, 1'b1);
     env.expect_reg(REG_ID, ID_VALUE);
-    invalid = '{'h01C, 'h034, 'h038, 'h03C, 'h070, 'h074, 'h0FC, 'h100, 'h7FC, 'hFFC};
+    invalid = '{'h01C, 'h034, 'h038, 'h03C, 'h07C, 'h090, 'h0FC, 'h100, 'h7FC, 'hFFC};
     foreach (invalid[index]) begin
       env.read_reg(invalid[index], value, 1'b1);
       env.write_reg(invalid[index], 32'hFFFF_FFFF, 1'b1);
@@ -686,6 +701,9 @@ package bgt_tests_pkg;
     env.write_reg(REG_CNT_FFE_SAT, 32'hFFFF);
     env.expect_reg(REG_CNT_FFE_SAT, 0);
     env.write_reg(REG_CNT_SUM_SAT + 12, 0, 1'b1, 4'h3);
+    env.write_reg(REG_CNT_CLAMP + 8, 32'hFFFF);
+    env.expect_reg(REG_CNT_CLAMP + 8, 0);
+    env.write_reg(REG_CNT_CLAMP + 4, 0, 1'b1, 4'hE);
 
     // Idle gaps between transfers
     for (int trial = 0; trial < 20; trial++) begin
@@ -798,15 +816,18 @@ package bgt_tests_pkg;
       addresses.push_back(REG_CNT_SUM_SAT + 4 * pair);
     end
     for (int step = 0; step < 3000; step++) begin
-      int address = addresses[env.rng.range(0, addresses.size() - 1)];
+      int address = addresses[env.rng.range(0, addresses.size()-1)];
       if (env.rng.range(0, 9) == 0) env.ctl_phase = env.rng.range(0, 3);
-      if (env.rng.range(0, 4) == 0 && address != REG_STATUS) env.write_reg(address, env.rng.range(0, 1000));
+      if (env.rng.range(0, 4) == 0 && address != REG_STATUS)
+        env.write_reg(address, env.rng.range(0, 1000));
       else env.read_reg(address, value);
       env.cycles(env.rng.range(0, 2));
     end
     env.tx_illegal_rate = 0.0;
     env.phase_illegal_rate = 0.0;
   endtask
+
+  `include "bgt_tests_adapt.svh"
 
   task automatic run_test(bgt_tb_env env, string name);
     env.cycles(1);
@@ -830,6 +851,12 @@ package bgt_tests_pkg;
       "counter_timing": test_counter_timing(env);
       "apb_rules": test_apb_rules(env);
       "reset_traffic": test_reset_traffic(env);
+      "adapt_each_unit": test_adapt_each_unit(env);
+      "adapt_all_0m": test_adapt_all(env, "0m");
+      "adapt_all_100m": test_adapt_all(env, "100m");
+      "adapt_residual": test_adapt_residual(env);
+      "adapt_freeze": test_adapt_freeze(env);
+      "adapt_clamps": test_adapt_clamps(env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.cycles(20);

@@ -232,6 +232,7 @@ package bgt_pkg;
     logic [LANES-1:0] illegal_tx;
     logic [LANES-1:0] ffe_sat;
     logic [LANES-1:0] sum_sat;
+    logic [LANES-1:0] clamp;
   } pair_events_t;
 
   // PAM5 level of a code, in soft LSBs

@@ -22,7 +22,10 @@ module bgt_dfe_checker
     input slicer_error_t  [      LANES-1:0]                 dfe_lms_error,
     input soft_symbol_t   [      LANES-1:0]                 dfe_lms_residual,
     input logic           [      LANES-1:0]                 dfe_reg_sat,
-    input logic           [       TAPS-1:0][DFE_COEF_W-1:0] coef_stored,
+    input logic                                             reg_dfe_adapt_enable,
+    input step_t                                            reg_dfe_adapt_step,
+    input logic           [      LANES-1:0]                 dfe_reg_clamp,
+    input logic           [       TAPS-1:0][DFE_COEF_W-1:0] bank_lms_coef_stored,
     input logic           [       TAPS-1:0][DFE_USED_W-1:0] bank_dfe_coef_used,
     input logic           [      LANES-1:0][     SUM_W-1:0] early_sum_s1
 );
@@ -44,6 +47,10 @@ module bgt_dfe_checker
   localparam longint USED_MAX = (64'sd1 << (DFE_USED_W - 1)) - 1;
   localparam longint STORED_MAX = longint'(DFE_COEF_MAX);
   localparam longint SUM_BOUND = 64'sd1 << (SUM_W - 2);
+
+  // Error scale B and direction of the tap updates
+  localparam int LMS_SCALE = 10;
+  localparam longint LMS_SIGN = 1;
 
   // Recorded inputs, taps and decisions, oldest entry at the highest index
   ffe_out_t [EARLY_AGE:1][LANES-1:0] ffe_seen;
@@ -76,6 +83,12 @@ module bgt_dfe_checker
   // Values of the previous cycle
   longint stored_value_s1[TAPS];
   longint load_data_s1;
+
+  // Tap model, updated serially symbol by symbol
+  longint model_stored[TAPS];
+  longint model_next[TAPS];
+  logic update_clamp[LANES];
+  logic [LANES-1:0] expected_clamp_s1;
 
   // Widen a signed word of any packed width
   function automatic longint wide(logic [63:0] value, int width);
@@ -127,7 +140,7 @@ module bgt_dfe_checker
       early_register[l] = wide(64'(early_sum_s2[l]), SUM_W);
     end
     for (int k = 0; k < TAPS; k++) begin
-      stored_value[k] = wide(64'(coef_stored[k]), DFE_COEF_W);
+      stored_value[k] = wide(64'(bank_lms_coef_stored[k]), DFE_COEF_W);
       used_value[k]   = wide(64'(bank_dfe_coef_used[k]), DFE_USED_W);
     end
     read_data = wide(64'(dfe_reg_coef_rdata), COEF_DATA_W);
@@ -225,6 +238,55 @@ module bgt_dfe_checker
     end
   end
 
+  // Apply the updates of the output pair 2n, 2n+1, even symbol first, then the load. Symbol m
+  // moves D[k] by rnd(e[m] * a[m-k] * 2**B, u) and clamps it. Entry i of decision_seen holds
+  // a[2n-1-i], and a[2n] is on the decision port.
+  always_comb begin
+    int offset;
+    longint regressor;
+    longint product;
+    longint delta;
+    longint value;
+
+    model_next = model_stored;
+    for (int l = 0; l < LANES; l++) begin
+      update_clamp[l] = 1'b0;
+      if (!reg_dfe_adapt_enable) continue;
+      for (int k = 1; k <= TAPS; k++) begin
+        offset = l - k;
+        regressor = offset >= 0 ? decision_out[offset] :
+            wide(64'(decision_seen[-offset-1]), CODE_W);
+        product = error_out[l] * regressor * (64'sd1 << LMS_SCALE);
+        delta = reg_dfe_adapt_step == '0 ? product : rnd(product, int'(reg_dfe_adapt_step));
+        value = model_next[k-1] + LMS_SIGN * delta;
+        if (value > STORED_MAX || value < -STORED_MAX) update_clamp[l] = 1'b1;
+        model_next[k-1] = clamp(value, -STORED_MAX, STORED_MAX);
+      end
+    end
+
+    for (int k = 0; k < TAPS; k++) begin
+      if (reg_dfe_coef_req.load && reg_dfe_coef_req.tap == COEF_TAP_W'(k)) begin
+        model_next[k] =
+            clamp(wide(64'(reg_dfe_coef_req.data), COEF_DATA_W), -STORED_MAX, STORED_MAX);
+      end
+    end
+  end
+
+  // Step the tap model
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < TAPS; k++) begin
+        model_stored[k] <= 0;
+      end
+      expected_clamp_s1 <= '0;
+    end else begin
+      model_stored <= model_next;
+      for (int l = 0; l < LANES; l++) begin
+        expected_clamp_s1[l] <= update_clamp[l];
+      end
+    end
+  end
+
   // Check each output lane
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     a_soft :
@@ -244,6 +306,12 @@ module bgt_dfe_checker
     a_error :
     assert property (@(posedge clk) disable iff (!rst_n)
         error_out[l] == soft_out[l] - SOFT_LEVEL * decision_out[l]);
+
+    a_clamp_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) dfe_reg_clamp[l] == expected_clamp_s1[l]);
+
+    c_clamp :
+    cover property (@(posedge clk) disable iff (!rst_n) dfe_reg_clamp[l]);
 
     a_error_range :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -268,6 +336,10 @@ module bgt_dfe_checker
         used_value[k]
     ) <= USED_MAX);
 
+    a_tap_model :
+    assert property (@(posedge clk) disable iff (!rst_n) stored_value[k] == model_stored[k]);
+
+    // A load wins over an update of the same cycle
     a_load :
     assert property (@(posedge clk) disable iff (!rst_n)
         reg_dfe_coef_req.load && reg_dfe_coef_req.tap == COEF_TAP_W'(k) |=>
@@ -275,10 +347,15 @@ module bgt_dfe_checker
         load_data_s1, -STORED_MAX, STORED_MAX
     ));
 
-    a_tap_held :
+    // A disabled unit changes a tap only by a load
+    a_tap_frozen :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(reg_dfe_coef_req.load && reg_dfe_coef_req.tap == COEF_TAP_W'(k)) |=>
-        stored_value[k] == stored_value_s1[k]);
+        !reg_dfe_adapt_enable && !(reg_dfe_coef_req.load && reg_dfe_coef_req.tap == COEF_TAP_W'(k))
+        |=> stored_value[k] == stored_value_s1[k]);
+
+    c_load_meets_update :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        reg_dfe_adapt_enable && reg_dfe_coef_req.load && reg_dfe_coef_req.tap == COEF_TAP_W'(k));
 
     a_read :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -298,27 +375,30 @@ module bgt_dfe_checker
   // Check the reset state
   a_reset_state :
   assert property (@(posedge clk) !rst_n |=> dfe_dsk_decision == '0 && dfe_dsk_soft == '0 &&
-      dfe_lms_error == '0 && dfe_lms_residual == '0 && dfe_reg_sat == '0);
+      dfe_lms_error == '0 && dfe_lms_residual == '0 && dfe_reg_sat == '0 && dfe_reg_clamp == '0);
 
 endmodule
 
 bind bgt_dfe_slicer bgt_dfe_checker #(
     .TAPS(TAPS)
 ) u_dfe_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .ffe_dfe_out       (ffe_dfe_out),
-    .ec_dfe_estimate   (ec_dfe_estimate),
-    .nx_dfe_estimate   (nx_dfe_estimate),
-    .reg_dfe_training  (reg_dfe_training),
-    .reg_dfe_coef_req  (reg_dfe_coef_req),
-    .dfe_reg_coef_rdata(dfe_reg_coef_rdata),
-    .dfe_dsk_soft      (dfe_dsk_soft),
-    .dfe_dsk_decision  (dfe_dsk_decision),
-    .dfe_lms_error     (dfe_lms_error),
-    .dfe_lms_residual  (dfe_lms_residual),
-    .dfe_reg_sat       (dfe_reg_sat),
-    .coef_stored       (u_coef_bank.coef_stored),
-    .bank_dfe_coef_used(bank_dfe_coef_used),
-    .early_sum_s1      (early_sum_s1)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ffe_dfe_out         (ffe_dfe_out),
+    .ec_dfe_estimate     (ec_dfe_estimate),
+    .nx_dfe_estimate     (nx_dfe_estimate),
+    .reg_dfe_training    (reg_dfe_training),
+    .reg_dfe_coef_req    (reg_dfe_coef_req),
+    .dfe_reg_coef_rdata  (dfe_reg_coef_rdata),
+    .dfe_dsk_soft        (dfe_dsk_soft),
+    .dfe_dsk_decision    (dfe_dsk_decision),
+    .dfe_lms_error       (dfe_lms_error),
+    .dfe_lms_residual    (dfe_lms_residual),
+    .dfe_reg_sat         (dfe_reg_sat),
+    .reg_dfe_adapt_enable(reg_dfe_adapt_enable),
+    .reg_dfe_adapt_step  (reg_dfe_adapt_step),
+    .dfe_reg_clamp       (dfe_reg_clamp),
+    .bank_lms_coef_stored(bank_lms_coef_stored),
+    .bank_dfe_coef_used  (bank_dfe_coef_used),
+    .early_sum_s1        (early_sum_s1)
 );

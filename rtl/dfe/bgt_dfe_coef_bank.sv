@@ -5,19 +5,19 @@ module bgt_dfe_coef_bank
 #(
     parameter int TAPS = DFE_TAPS
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  coef_req_t                                    reg_bank_coef_req,
-    input  logic      [       TAPS-1:0]                  lms_bank_coef_update,
-    input  logic      [       TAPS-1:0][COEF_DATA_W-1:0] lms_bank_coef_value,
-    output logic      [       TAPS-1:0][ DFE_USED_W-1:0] bank_dfe_coef_used,
-    output logic      [COEF_DATA_W-1:0]                  bank_reg_coef_rdata
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  coef_req_t                                   reg_bank_coef_req,
+    input  logic      [       TAPS-1:0]                 lms_bank_coef_update,
+    input  logic      [       TAPS-1:0][DFE_COEF_W-1:0] lms_bank_coef_value,
+    output logic      [       TAPS-1:0][DFE_COEF_W-1:0] bank_lms_coef_stored,
+    output logic      [       TAPS-1:0][DFE_USED_W-1:0] bank_dfe_coef_used,
+    output logic      [COEF_DATA_W-1:0]                 bank_reg_coef_rdata
 );
 
   localparam logic signed [COEF_DATA_W-1:0] COEF_LIMIT = COEF_DATA_W'(DFE_COEF_MAX);
   localparam logic signed [DFE_COEF_W-1:0] ROUND_BIAS = DFE_COEF_W'(1 << (DFE_DROP - 1));
 
-  logic [TAPS-1:0][DFE_COEF_W-1:0] coef_stored;
   logic [TAPS-1:0] tap_selected;
   logic [DFE_COEF_W-1:0] load_value;
   logic [DFE_COEF_W-1:0] read_value;
@@ -64,19 +64,19 @@ module bgt_dfe_coef_bank
 
     assign load_hit = reg_bank_coef_req.load && tap_selected[k];
 
-    // Let the load win over an update
+    // Let the load win over an update, which arrives clamped
     assign write_enable = load_hit || lms_bank_coef_update[k];
-    assign write_value = load_hit ? load_value : clamp_coef(lms_bank_coef_value[k]);
+    assign write_value = load_hit ? load_value : lms_bank_coef_value[k];
 
     // Keep the used value in its own register so that no rounding adder sits ahead of the
     // loop cycle. It is written together with the stored value.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        coef_stored[k] <= '0;
-        bank_dfe_coef_used[k] <= '0;
+        bank_lms_coef_stored[k] <= '0;
+        bank_dfe_coef_used[k]   <= '0;
       end else if (write_enable) begin
-        coef_stored[k] <= write_value;
-        bank_dfe_coef_used[k] <= round_coef(write_value);
+        bank_lms_coef_stored[k] <= write_value;
+        bank_dfe_coef_used[k]   <= round_coef(write_value);
       end
     end
   end
@@ -85,7 +85,7 @@ module bgt_dfe_coef_bank
   always_comb begin
     read_value = '0;
     for (int k = 0; k < TAPS; k++) begin
-      read_value |= coef_stored[k] & {DFE_COEF_W{tap_selected[k]}};
+      read_value |= bank_lms_coef_stored[k] & {DFE_COEF_W{tap_selected[k]}};
     end
   end
 

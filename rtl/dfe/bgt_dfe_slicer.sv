@@ -17,7 +17,10 @@ module bgt_dfe_slicer
     output pam_code_t      [      LANES-1:0] dfe_dsk_decision,
     output slicer_error_t  [      LANES-1:0] dfe_lms_error,
     output soft_symbol_t   [      LANES-1:0] dfe_lms_residual,
-    output logic           [      LANES-1:0] dfe_reg_sat
+    output logic           [      LANES-1:0] dfe_reg_sat,
+    input  logic                             reg_dfe_adapt_enable,
+    input  step_t                            reg_dfe_adapt_step,
+    output logic           [      LANES-1:0] dfe_reg_clamp
 );
 
   localparam int EVEN = 0;
@@ -27,11 +30,13 @@ module bgt_dfe_slicer
   localparam int TERM_W = DFE_USED_W + 1;
   localparam int EARLY_W = TERM_W + $clog2(TAPS);
 
-  // Stages of the decision history, counted from the unit inputs
+  // Stages of the decision history, counted from the unit inputs. The updates read the oldest
+  // decisions of the early sum two cycles later, so the history is two stages deeper.
   localparam int LOOP_STAGE = DFE_LOOP_READ_CYCLE - DFE_EARLY_READ_CYCLE + 1;
   localparam int HELD_PAIRS = (TAPS - 1) / 2;
-  localparam int OLDEST_STAGE = LOOP_STAGE + HELD_PAIRS - 1;
   localparam int HELD_DECISIONS = LANES * HELD_PAIRS;
+  localparam int REGRESSOR_PAIRS = (TAPS + 1) / 2;
+  localparam int OLDEST_STAGE = LOOP_STAGE + REGRESSOR_PAIRS;
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [EARLY_W-1:0] early_t;
@@ -52,8 +57,16 @@ module bgt_dfe_slicer
     $error("bgt_dfe_slicer closes the loop in the cycle after the early sum");
   end
 
+  if (LMS_UPDATE_CYCLE != DFE_LOOP_READ_CYCLE + 1) begin : g_unsupported_update
+    $error("bgt_dfe_slicer updates the taps in the cycle after the loop");
+  end
+
   // Coefficients and decision history
+  logic [TAPS-1:0][DFE_COEF_W-1:0] bank_lms_coef_stored;
   logic [TAPS-1:0][DFE_USED_W-1:0] bank_dfe_coef_used;
+  logic [TAPS-1:0] lms_bank_coef_update;
+  logic [TAPS-1:0][DFE_COEF_W-1:0] lms_bank_coef_value;
+  pam_code_t [TAPS:0] decision_history_s2;
   logic [TAPS:1][DFE_USED_W-1:0] tap_used;
   pam_code_t [LANES-1:0] decision_s2;
   pam_code_t [OLDEST_STAGE:LOOP_STAGE+1][LANES-1:0] decision_by_stage;
@@ -106,8 +119,9 @@ module bgt_dfe_slicer
       .clk                 (clk),
       .rst_n               (rst_n),
       .reg_bank_coef_req   (reg_dfe_coef_req),
-      .lms_bank_coef_update('0),
-      .lms_bank_coef_value ('0),
+      .lms_bank_coef_update(lms_bank_coef_update),
+      .lms_bank_coef_value (lms_bank_coef_value),
+      .bank_lms_coef_stored(bank_lms_coef_stored),
       .bank_dfe_coef_used  (bank_dfe_coef_used),
       .bank_reg_coef_rdata (dfe_reg_coef_rdata)
   );
@@ -221,6 +235,31 @@ module bgt_dfe_slicer
   end
 
   assign dfe_dsk_decision = decision_s2;
+
+  // Flatten the regressors of the updates, a[2n-i] in entry i while pair n is at the outputs
+  assign decision_history_s2[0] = decision_s2[EVEN];
+  for (genvar p = 1; p <= REGRESSOR_PAIRS; p++) begin : g_history
+    assign decision_history_s2[LANES*p-1] = decision_by_stage[LOOP_STAGE+p][ODD];
+    if (LANES * p <= TAPS) begin : g_even
+      assign decision_history_s2[LANES*p] = decision_by_stage[LOOP_STAGE+p][EVEN];
+    end
+  end
+
+  // Adapt the taps from the registered errors
+  bgt_dfe_lms #(
+      .TAPS(TAPS)
+  ) u_lms (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .reg_lms_enable      (reg_dfe_adapt_enable),
+      .reg_lms_step        (reg_dfe_adapt_step),
+      .dfe_lms_error_s2    (dfe_lms_error),
+      .dfe_lms_history_s2  (decision_history_s2),
+      .bank_lms_coef_stored(bank_lms_coef_stored),
+      .lms_bank_coef_update(lms_bank_coef_update),
+      .lms_bank_coef_value (lms_bank_coef_value),
+      .lms_reg_clamp       (dfe_reg_clamp)
+  );
 
   // Shift the held decisions one stage per cycle
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,2 +1,3 @@
 bgt_cancel_bank.sv
 bgt_cancel_filter.sv
+bgt_cancel_lms.sv

@@ -13,7 +13,10 @@ module bgt_cancel_bank
     input  coef_req_t                                       reg_cbk_coef_req,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic      [ COEF_DATA_W-1:0]                    cbk_reg_coef_rdata,
-    output logic      [FILTERS*TAPS-1:0][CANCEL_USED_W-1:0] cbk_flt_coef
+    output logic      [FILTERS*TAPS-1:0][CANCEL_USED_W-1:0] cbk_flt_coef,
+    input  logic      [FILTERS*TAPS-1:0]                    lms_cbk_write,
+    input  logic      [FILTERS*TAPS-1:0][CANCEL_COEF_W-1:0] lms_cbk_coef,
+    output logic      [FILTERS*TAPS-1:0][CANCEL_COEF_W-1:0] cbk_lms_coef
 );
 
   localparam int COEFS = FILTERS * TAPS;
@@ -49,18 +52,22 @@ module bgt_cancel_bank
           reg_cbk_coef_req.tap == COEF_TAP_W'(tap);
       assign reg_cbk_write[INDEX] = reg_cbk_coef_req.load && reg_cbk_hit[INDEX];
 
-      // Store a load
+      // Store a load, or else an update
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cbk_coef_s1[INDEX] <= '0;
         end else if (reg_cbk_write[INDEX]) begin
           cbk_coef_s1[INDEX] <= reg_cbk_clamped;
+        end else if (lms_cbk_write[INDEX]) begin
+          cbk_coef_s1[INDEX] <= lms_cbk_coef[INDEX];
         end
       end
 
       // Round to the used width
       assign cbk_flt_coef[INDEX] = cbk_coef_s1[INDEX][CANCEL_COEF_W-1:CANCEL_DROP] +
           CANCEL_USED_W'(cbk_coef_s1[INDEX][CANCEL_DROP-1]);
+
+      assign cbk_lms_coef[INDEX] = cbk_coef_s1[INDEX];
     end
   end
 

@@ -14,6 +14,9 @@ module bgt_cancel_bank_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [  COEF_DATA_W-1:0]                    cbk_reg_coef_rdata,
     input logic        [ FILTERS*TAPS-1:0][CANCEL_USED_W-1:0] cbk_flt_coef,
+    input logic        [ FILTERS*TAPS-1:0]                    lms_cbk_write,
+    input logic        [ FILTERS*TAPS-1:0][CANCEL_COEF_W-1:0] lms_cbk_coef,
+    input logic        [ FILTERS*TAPS-1:0][CANCEL_COEF_W-1:0] cbk_lms_coef,
     input logic signed [CANCEL_COEF_W-1:0]                    cbk_coef_s1       [FILTERS*TAPS]
 );
 
@@ -27,15 +30,18 @@ module bgt_cancel_bank_checker
   int               read_expected;
   int               read_value;
   logic [COEFS-1:0] load_hit;
-  int               used_value      [COEFS];
+  int               used_value       [COEFS];
+  int               update_value     [COEFS];
 
   // Hold last cycle's values here instead of using $past(), which Verilator
   // 5.052 gets wrong inside generate blocks. They reset like the bank.
   logic [COEFS-1:0] load_hit_held;
+  logic [COEFS-1:0] update_held;
+  int               update_value_held[COEFS];
   int               clamped_held;
   int               read_held;
   int               rdata_held;
-  int               stored_held     [COEFS];
+  int               stored_held      [COEFS];
   logic             edge_seen;
 
   // Skip the first edge after power-up. A reset that is already low then gives
@@ -55,25 +61,30 @@ module bgt_cancel_bank_checker
     read_expected = request_index < COEFS ? int'(cbk_coef_s1[request_index]) : 0;
     read_value = int'($signed(cbk_reg_coef_rdata));
     for (int index = 0; index < COEFS; index++) begin
-      load_hit[index]   = reg_cbk_coef_req.load && request_index == index;
+      load_hit[index] = reg_cbk_coef_req.load && request_index == index;
       used_value[index] = int'($signed(cbk_flt_coef[index]));
+      update_value[index] = int'($signed(lms_cbk_coef[index]));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_hit_held <= '0;
-      clamped_held  <= 0;
-      read_held     <= 0;
-      rdata_held    <= 0;
-      stored_held   <= '{default: 0};
+      load_hit_held     <= '0;
+      update_held       <= '0;
+      update_value_held <= '{default: 0};
+      clamped_held      <= 0;
+      read_held         <= 0;
+      rdata_held        <= 0;
+      stored_held       <= '{default: 0};
     end else begin
       load_hit_held <= load_hit;
+      update_held   <= lms_cbk_write;
       clamped_held  <= request_clamped;
       read_held     <= read_expected;
       rdata_held    <= read_value;
       for (int index = 0; index < COEFS; index++) begin
         stored_held[index] <= int'(cbk_coef_s1[index]);
+        update_value_held[index] <= update_value[index];
       end
     end
   end
@@ -99,10 +110,21 @@ module bgt_cancel_bank_checker
     assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
         used_value[index] == (int'(cbk_coef_s1[index]) + ROUND_HALF) >>> CANCEL_DROP);
 
-    // Check the writes
+    // Check the writes, the load ahead of the update
     a_write :
     assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
-        int'(cbk_coef_s1[index]) == (load_hit_held[index] ? clamped_held : stored_held[index]));
+        int'(cbk_coef_s1[index]) == (load_hit_held[index] ? clamped_held :
+        update_held[index] ? update_value_held[index] : stored_held[index]));
+
+    a_update_range :
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        lms_cbk_write[index] |-> update_value[index] >= -STORED_MAX &&
+        update_value[index] <= STORED_MAX);
+
+    // Check the engine outputs
+    a_engine_coef :
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        cbk_lms_coef[index] == cbk_coef_s1[index]);
   end
 
   // Check the read data
@@ -125,6 +147,9 @@ bind bgt_cancel_bank bgt_cancel_bank_checker #(
     .reg_cbk_coef_req  (reg_cbk_coef_req),
     .cbk_reg_coef_rdata(cbk_reg_coef_rdata),
     .cbk_flt_coef      (cbk_flt_coef),
+    .lms_cbk_write     (lms_cbk_write),
+    .lms_cbk_coef      (lms_cbk_coef),
+    .cbk_lms_coef      (cbk_lms_coef),
     .cbk_coef_s1       (cbk_coef_s1)
 );
 

@@ -8,17 +8,22 @@ module bgt_cancel_checker
     parameter int HIST_DEPTH = TX_HIST_DEPTH,
     parameter int EST_W      = EC_EST_W
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input pam_code_t     [    FILTERS-1:0][  HIST_DEPTH-1:0] cancel_hist,
-    input cancel_shift_t                                     cancel_shift,
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input pam_code_t     [     FILTERS-1:0][   HIST_DEPTH-1:0] cancel_hist,
+    input cancel_shift_t                                       cancel_shift,
     /* verilator lint_off UNUSEDSIGNAL */
     // The pair and unit fields are matched before the canceller.
-    input coef_req_t                                         cancel_coef_req,
+    input coef_req_t                                           cancel_coef_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [COEF_DATA_W-1:0]                   cancel_coef_rdata,
-    input logic          [      LANES-1:0][       EST_W-1:0] cancel_estimate,
-    input pam_code_t     [      LANES-1:0][FILTERS*TAPS-1:0] cancel_window
+    input logic          [ COEF_DATA_W-1:0]                    cancel_coef_rdata,
+    input logic          [       LANES-1:0][        EST_W-1:0] cancel_estimate,
+    input pam_code_t     [       LANES-1:0][ FILTERS*TAPS-1:0] cancel_window,
+    input logic                                                cancel_adapt_enable,
+    input step_t                                               cancel_adapt_step,
+    input slicer_error_t [       LANES-1:0]                    cancel_error,
+    input logic          [       LANES-1:0]                    cancel_clamp,
+    input logic          [FILTERS*TAPS-1:0][CANCEL_COEF_W-1:0] cancel_stored
 );
 
   localparam int COEFS = FILTERS * TAPS;
@@ -30,6 +35,11 @@ module bgt_cancel_checker
   localparam int ESTIMATE_CYCLE = CANCEL_SHIFT_READ_CYCLE + 1;
   localparam int COEF_DELAY = ESTIMATE_CYCLE - CANCEL_TAP_READ_CYCLE;
 
+  // Echo and NEXT update W[k] += rnd(err * t[m - L0 - k] * 2**10, u) for the
+  // taps with k mod 4 = m mod 4
+  localparam int ERROR_SCALE = 10;
+  localparam int TAP_PHASES = 4;
+
   // Find t[m - CANCEL_WINDOW_START - k] of symbol m = 2n + lane in the history of
   // cycle n + cycle, where h[j] = t[2(n + cycle) - 1 - j]
   function automatic int operand_age(int cycle, int lane, int tap);
@@ -40,11 +50,20 @@ module bgt_cancel_checker
     return newest - operand;
   endfunction
 
+  // Round half up, rnd(v, s) = rshift(v + 2**(s-1), s)
+  function automatic longint round_half_up(longint value, int shift);
+    if (shift == 0) begin
+      return value;
+    end
+    return (value + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
   localparam int OLDEST_AGE = operand_age(ESTIMATE_CYCLE, 0, TAPS - 1);
+  localparam int OLDEST_UPDATE_AGE = operand_age(LMS_UPDATE_CYCLE, 0, TAPS - 1);
 
   // Check the build parameters
-  if (OLDEST_AGE >= HIST_DEPTH) begin : g_depth_check
-    $error("bgt_cancel_checker needs HIST_DEPTH of at least %0d", OLDEST_AGE + 1);
+  if (OLDEST_AGE >= HIST_DEPTH || OLDEST_UPDATE_AGE >= HIST_DEPTH) begin : g_depth_check
+    $error("bgt_cancel_checker needs HIST_DEPTH of at least %0d", OLDEST_UPDATE_AGE + 1);
   end
 
   int                        request_index;
@@ -61,6 +80,20 @@ module bgt_cancel_checker
   int                        read_held;
   logic                      edge_seen;
 
+  // Adaptation model and the values it held last cycle
+  int                        cycle_count;
+  int                        coef_next       [     COEFS];
+  logic                      in_round        [     COEFS];
+  logic                      load_hit        [     COEFS];
+  logic          [LANES-1:0] clamp_expected;
+  int                        stored_value    [     COEFS];
+  logic                      enable_held;
+  logic                      in_round_held   [     COEFS];
+  logic                      load_hit_held   [     COEFS];
+  int                        clamped_held;
+  int                        stored_held     [     COEFS];
+  logic          [LANES-1:0] clamp_held;
+
   // Skip the first edge after power-up. A reset that is already low then gives
   // no falling edge, so the flops take it only at that edge.
   initial edge_seen = 1'b0;
@@ -75,12 +108,65 @@ module bgt_cancel_checker
     request_clamped = int'(cancel_coef_req.data);
     if (request_clamped > STORED_MAX) request_clamped = STORED_MAX;
     if (request_clamped < -STORED_MAX) request_clamped = -STORED_MAX;
+    for (int index = 0; index < COEFS; index++) begin
+      load_hit[index] = cancel_coef_req.load && request_index == index;
+    end
+  end
+
+  // Apply this cycle's updates, symbol by symbol, then the load over them
+  always_comb begin
+    int     pair_index;
+    int     symbol;
+    int     residue;
+    longint code;
+    longint value;
+    logic   clamped;
+    code           = 0;
+    value          = 0;
+    clamped        = 1'b0;
+    coef_next      = coef_store;
+    in_round       = '{default: 1'b0};
+    clamp_expected = '0;
+    pair_index     = cycle_count - LMS_UPDATE_CYCLE;
+    for (int lane = 0; lane < LANES; lane++) begin
+      symbol  = LANES * pair_index + lane;
+      residue = ((symbol % TAP_PHASES) + TAP_PHASES) % TAP_PHASES;
+      for (int filter = 0; filter < FILTERS; filter++) begin
+        for (int tap = residue; tap < TAPS; tap += TAP_PHASES) begin
+          in_round[filter*TAPS+tap] = 1'b1;
+          if (cancel_adapt_enable) begin
+            code = longint'(cancel_hist[filter][operand_age(LMS_UPDATE_CYCLE, lane, tap)]);
+            value = longint'(coef_next[filter*TAPS+tap]) + round_half_up(
+              longint'(cancel_error[lane]) * code * (longint'(1) << ERROR_SCALE),
+              int'(cancel_adapt_step)
+            );
+            clamped = 1'b0;
+            if (value > longint'(STORED_MAX)) begin
+              value   = longint'(STORED_MAX);
+              clamped = 1'b1;
+            end
+            if (value < -longint'(STORED_MAX)) begin
+              value   = -longint'(STORED_MAX);
+              clamped = 1'b1;
+            end
+            clamp_expected[lane] |= clamped;
+            if (!load_hit[filter*TAPS+tap]) begin
+              coef_next[filter*TAPS+tap] = int'(value);
+            end
+          end
+        end
+      end
+    end
+    if (cancel_coef_req.load && request_index < COEFS) begin
+      coef_next[request_index] = request_clamped;
+    end
   end
 
   // Round the recorded taps to the used width
   always_comb begin
     for (int index = 0; index < COEFS; index++) begin
       used_now[index] = (coef_store[index] + ROUND_HALF) >>> CANCEL_DROP;
+      stored_value[index] = int'($signed(cancel_stored[index]));
     end
   end
 
@@ -126,9 +212,7 @@ module bgt_cancel_checker
       shift_held <= '0;
       read_held  <= 0;
     end else begin
-      if (cancel_coef_req.load && request_index < COEFS) begin
-        coef_store[request_index] <= request_clamped;
-      end
+      coef_store <= coef_next;
       if (cancel_coef_req.read) begin
         read_held <= request_index < COEFS ? coef_store[request_index] : 0;
       end
@@ -137,6 +221,27 @@ module bgt_cancel_checker
         used_delay[stage] <= used_delay[stage-1];
       end
       shift_held <= cancel_shift;
+    end
+  end
+
+  // Count the cycles and hold this cycle's adaptation state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count   <= 0;
+      enable_held   <= 1'b0;
+      in_round_held <= '{default: 1'b0};
+      load_hit_held <= '{default: 1'b0};
+      clamped_held  <= 0;
+      stored_held   <= '{default: 0};
+      clamp_held    <= '0;
+    end else begin
+      cycle_count   <= cycle_count + 1;
+      enable_held   <= cancel_adapt_enable;
+      in_round_held <= in_round;
+      load_hit_held <= load_hit;
+      clamped_held  <= request_clamped;
+      stored_held   <= stored_value;
+      clamp_held    <= clamp_expected;
     end
   end
 
@@ -155,12 +260,38 @@ module bgt_cancel_checker
         estimate_value[lane] == sum_expected[lane] * (longint'(1) << shift_held));
   end
 
+  for (genvar index = 0; index < COEFS; index++) begin : g_coef
+
+    // Check every stored tap against the model
+    a_coef_model :
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        stored_value[index] == coef_store[index]);
+
+    // Check the write rules on their own
+    a_disabled_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        !enable_held && !load_hit_held[index] |-> stored_value[index] == stored_held[index]);
+
+    a_load_wins :
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        load_hit_held[index] |-> stored_value[index] == clamped_held);
+
+    a_round_robin :
+    assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
+        !in_round_held[index] && !load_hit_held[index] |->
+        stored_value[index] == stored_held[index]);
+  end
+
+  // Check the clamp flags
+  a_clamp_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || !edge_seen) cancel_clamp == clamp_held);
+
   // Check the read data
   a_read_data :
   assert property (@(posedge clk) disable iff (!rst_n || !edge_seen) rdata_value == read_held);
 
   // Check the reset state
   a_reset_state :
-  assert property (@(posedge clk) !rst_n |=> cancel_estimate == '0);
+  assert property (@(posedge clk) !rst_n |=> cancel_estimate == '0 && cancel_clamp == '0);
 
 endmodule

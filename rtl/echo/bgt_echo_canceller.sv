@@ -12,10 +12,17 @@ module bgt_echo_canceller
     input  cancel_shift_t                   reg_ec_shift,
     input  coef_req_t                       reg_ec_coef_req,
     output logic          [COEF_DATA_W-1:0] ec_reg_coef_rdata,
-    output ec_estimate_t  [      LANES-1:0] ec_dfe_estimate
+    output ec_estimate_t  [      LANES-1:0] ec_dfe_estimate,
+    input  logic                            reg_ec_adapt_enable,
+    input  step_t                           reg_ec_adapt_step,
+    input  slicer_error_t [      LANES-1:0] pair_ec_error,
+    output logic          [      LANES-1:0] ec_reg_clamp
 );
 
   logic [TAPS-1:0][CANCEL_USED_W-1:0] cbk_flt_coef;
+  logic [TAPS-1:0][CANCEL_COEF_W-1:0] cbk_lms_coef;
+  logic [TAPS-1:0]                    lms_cbk_write;
+  logic [TAPS-1:0][CANCEL_COEF_W-1:0] lms_cbk_coef;
 
   // Store the taps
   bgt_cancel_bank #(
@@ -26,7 +33,10 @@ module bgt_echo_canceller
       .rst_n             (rst_n),
       .reg_cbk_coef_req  (reg_ec_coef_req),
       .cbk_reg_coef_rdata(ec_reg_coef_rdata),
-      .cbk_flt_coef      (cbk_flt_coef)
+      .cbk_flt_coef      (cbk_flt_coef),
+      .lms_cbk_write     (lms_cbk_write),
+      .lms_cbk_coef      (lms_cbk_coef),
+      .cbk_lms_coef      (cbk_lms_coef)
   );
 
   // Filter the pair history
@@ -42,6 +52,24 @@ module bgt_echo_canceller
       .cbk_flt_coef    (cbk_flt_coef),
       .reg_flt_shift   (reg_ec_shift),
       .flt_dfe_estimate(ec_dfe_estimate)
+  );
+
+  // Adapt the taps
+  bgt_cancel_lms #(
+      .FILTERS   (1),
+      .TAPS      (TAPS),
+      .HIST_DEPTH(HIST_DEPTH)
+  ) u_lms (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .txh_lms_hist  (txh_ec_hist),
+      .cbk_lms_coef  (cbk_lms_coef),
+      .reg_lms_enable(reg_ec_adapt_enable),
+      .reg_lms_step  (reg_ec_adapt_step),
+      .pair_lms_error(pair_ec_error),
+      .lms_cbk_write (lms_cbk_write),
+      .lms_cbk_coef  (lms_cbk_coef),
+      .lms_reg_clamp (ec_reg_clamp)
   );
 
 endmodule

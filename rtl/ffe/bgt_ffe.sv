@@ -6,20 +6,31 @@ module bgt_ffe
     parameter int TAPS   = FFE_TAPS,
     parameter int CURSOR = FFE_CURSOR
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  adc_sample_t [      LANES-1:0] adc_ffe_sample,
-    input  coef_req_t                     reg_ffe_coef_req,
-    output logic        [COEF_DATA_W-1:0] ffe_reg_coef_rdata,
-    output ffe_out_t    [      LANES-1:0] ffe_dfe_out,
-    output logic        [      LANES-1:0] ffe_reg_sat
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  adc_sample_t   [      LANES-1:0] adc_ffe_sample,
+    input  coef_req_t                       reg_ffe_coef_req,
+    output logic          [COEF_DATA_W-1:0] ffe_reg_coef_rdata,
+    output ffe_out_t      [      LANES-1:0] ffe_dfe_out,
+    output logic          [      LANES-1:0] ffe_reg_sat,
+    input  logic                            reg_ffe_adapt_enable,
+    input  step_t                           reg_ffe_adapt_step,
+    input  logic                            reg_gain_adapt_enable,
+    input  step_t                           reg_gain_adapt_step,
+    input  slicer_error_t [      LANES-1:0] dfe_ffe_error,
+    input  pam_code_t     [      LANES-1:0] dfe_ffe_decision,
+    output logic          [      LANES-1:0] ffe_reg_clamp
 );
 
   // Read the taps of pair n in stage s1, cycle n + FFE_TAP_READ_CYCLE. The input register then
   // holds the samples of the port cycle before, so window entry j holds x[2n + WINDOW_NEWEST - j].
   localparam int WINDOW_NEWEST = LANES * FFE_TAP_READ_CYCLE - 1;
   localparam int WINDOW_OFFSET = WINDOW_NEWEST - CURSOR - (LANES - 1);
-  localparam int WINDOW_DEPTH = WINDOW_OFFSET + (LANES - 1) + TAPS;
+
+  // Extend the window to the regressors x[m + P - k] of the updates in cycle n + LMS_UPDATE_CYCLE
+  localparam int REGRESSOR_NEWEST = LANES * LMS_UPDATE_CYCLE - 1;
+  localparam int REGRESSOR_OFFSET = REGRESSOR_NEWEST - CURSOR - (LANES - 1);
+  localparam int WINDOW_DEPTH = REGRESSOR_OFFSET + (LANES - 1) + TAPS;
   localparam int PRODUCT_CYCLE = FFE_TAP_READ_CYCLE + 1;
   localparam int SUM_CYCLE = PRODUCT_CYCLE + 1;
   localparam int START_W = $clog2(PRODUCT_CYCLE + 1);
@@ -44,9 +55,15 @@ module bgt_ffe
   adc_sample_t [WINDOW_DEPTH-1:LANES] adc_tap_history_s1;
   adc_sample_t [WINDOW_DEPTH-1:0] adc_tap_window_s1;
   adc_sample_t [LANES-1:0][TAPS-1:0] adc_tap_sample_s1;
+  adc_sample_t [LANES-1:0][TAPS-1:0] adc_lms_regressor_s1;
 
   logic [TAPS-1:0][FFE_COEF_W-1:0] bank_ffe_tap_stored;
+  logic [GAIN_COEF_W-1:0] bank_ffe_gain_stored;
   logic [GAIN_USED_W-1:0] bank_ffe_gain_used;
+  logic [TAPS-1:0] lms_bank_tap_update;
+  logic [TAPS-1:0][FFE_COEF_W-1:0] lms_bank_tap_value;
+  logic lms_bank_gain_update;
+  logic [GAIN_COEF_W-1:0] lms_bank_gain_value;
   tap_used_t [TAPS-1:0] bank_tap_used_s1;
   logic signed [GAIN_USED_W:0] bank_gain_operand_s3;
 
@@ -72,6 +89,10 @@ module bgt_ffe
   // Check the pipeline against the read cycles
   if (WINDOW_OFFSET < 0) begin : g_cursor_check
     $error("bgt_ffe: CURSOR %0d needs samples not yet registered", CURSOR);
+  end
+
+  if (LMS_UPDATE_CYCLE <= FFE_TAP_READ_CYCLE) begin : g_update_cycle_check
+    $error("bgt_ffe: update cycle %0d before the tap read cycle", LMS_UPDATE_CYCLE);
   end
 
   if (SUM_CYCLE != GAIN_READ_CYCLE) begin : g_gain_cycle_check
@@ -108,11 +129,12 @@ module bgt_ffe
     end
   end
 
-  // Pick the operand of every tap
+  // Pick the operand and the regressor of every tap
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int k = 0; k < TAPS; k++) begin
         adc_tap_sample_s1[l][k] = adc_tap_window_s1[WINDOW_OFFSET+(LANES-1-l)+k];
+        adc_lms_regressor_s1[l][k] = adc_tap_window_s1[REGRESSOR_OFFSET+(LANES-1-l)+k];
       end
     end
   end
@@ -125,13 +147,37 @@ module bgt_ffe
       .clk                 (clk),
       .rst_n               (rst_n),
       .reg_bank_coef_req   (reg_ffe_coef_req),
-      .lms_bank_tap_update ('0),
-      .lms_bank_tap_value  ('0),
-      .lms_bank_gain_update(1'b0),
-      .lms_bank_gain_value ('0),
+      .lms_bank_tap_update (lms_bank_tap_update),
+      .lms_bank_tap_value  (lms_bank_tap_value),
+      .lms_bank_gain_update(lms_bank_gain_update),
+      .lms_bank_gain_value (lms_bank_gain_value),
       .bank_ffe_tap_stored (bank_ffe_tap_stored),
+      .bank_ffe_gain_stored(bank_ffe_gain_stored),
       .bank_ffe_gain_used  (bank_ffe_gain_used),
       .bank_reg_coef_rdata (ffe_reg_coef_rdata)
+  );
+
+  // Adapt the taps and the gain trim
+  bgt_ffe_lms #(
+      .TAPS  (TAPS),
+      .CURSOR(CURSOR)
+  ) u_lms (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .reg_lms_tap_enable  (reg_ffe_adapt_enable),
+      .reg_lms_tap_step    (reg_ffe_adapt_step),
+      .reg_lms_gain_enable (reg_gain_adapt_enable),
+      .reg_lms_gain_step   (reg_gain_adapt_step),
+      .dfe_lms_error       (dfe_ffe_error),
+      .dfe_lms_decision    (dfe_ffe_decision),
+      .adc_lms_regressor_s1(adc_lms_regressor_s1),
+      .bank_lms_tap_stored (bank_ffe_tap_stored),
+      .bank_lms_gain_stored(bank_ffe_gain_stored),
+      .lms_bank_tap_update (lms_bank_tap_update),
+      .lms_bank_tap_value  (lms_bank_tap_value),
+      .lms_bank_gain_update(lms_bank_gain_update),
+      .lms_bank_gain_value (lms_bank_gain_value),
+      .lms_reg_clamp       (ffe_reg_clamp)
   );
 
   // Round the stored taps to their used width

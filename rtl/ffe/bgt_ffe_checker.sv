@@ -6,24 +6,32 @@ module bgt_ffe_checker
     parameter int TAPS   = FFE_TAPS,
     parameter int CURSOR = FFE_CURSOR
 ) (
-    input logic                                                           clk,
-    input logic                                                           rst_n,
-    input adc_sample_t [      LANES-1:0]                                  adc_ffe_sample,
+    input logic                                                             clk,
+    input logic                                                             rst_n,
+    input adc_sample_t   [      LANES-1:0]                                  adc_ffe_sample,
     /* verilator lint_off UNUSEDSIGNAL */
     // The pair and filter fields are not used, because the pair wrapper has matched the pair and
     // the FFE has no filters.
-    input coef_req_t                                                      reg_ffe_coef_req,
+    input coef_req_t                                                        reg_ffe_coef_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [      LANES-1:0][       TAPS-1:0][     ADC_W-1:0] adc_tap_sample_s1,
-    input logic        [       TAPS-1:0][ FFE_COEF_W-1:0]                 bank_ffe_tap_stored,
-    input logic        [GAIN_COEF_W-1:0]                                  bank_read_gain_stored,
-    input logic        [GAIN_USED_W-1:0]                                  bank_ffe_gain_used,
-    input logic        [      LANES-1:0][       TAPS-1:0][FFE_PROD_W-1:0] tap_sum_product_s2,
-    input logic        [      LANES-1:0][  FFE_ACC_W-1:0]                 sum_gain_acc_s3,
-    input logic        [      LANES-1:0][GAIN_PROD_W-1:0]                 gain_out_product_s4,
-    input logic        [      LANES-1:0][  FFE_OUT_W-1:0]                 ffe_dfe_out,
-    input logic        [      LANES-1:0]                                  ffe_reg_sat,
-    input logic        [COEF_DATA_W-1:0]                                  ffe_reg_coef_rdata
+    input logic          [      LANES-1:0][       TAPS-1:0][     ADC_W-1:0] adc_tap_sample_s1,
+    input logic          [      LANES-1:0][       TAPS-1:0][     ADC_W-1:0] adc_lms_regressor_s1,
+    input logic          [       TAPS-1:0][ FFE_COEF_W-1:0]                 bank_ffe_tap_stored,
+    input logic          [GAIN_COEF_W-1:0]                                  bank_ffe_gain_stored,
+    input logic          [GAIN_USED_W-1:0]                                  bank_ffe_gain_used,
+    input logic          [      LANES-1:0][       TAPS-1:0][FFE_PROD_W-1:0] tap_sum_product_s2,
+    input logic          [      LANES-1:0][  FFE_ACC_W-1:0]                 sum_gain_acc_s3,
+    input logic          [      LANES-1:0][GAIN_PROD_W-1:0]                 gain_out_product_s4,
+    input logic          [      LANES-1:0][  FFE_OUT_W-1:0]                 ffe_dfe_out,
+    input logic          [      LANES-1:0]                                  ffe_reg_sat,
+    input logic          [COEF_DATA_W-1:0]                                  ffe_reg_coef_rdata,
+    input logic                                                             reg_ffe_adapt_enable,
+    input step_t                                                            reg_ffe_adapt_step,
+    input logic                                                             reg_gain_adapt_enable,
+    input step_t                                                            reg_gain_adapt_step,
+    input slicer_error_t [      LANES-1:0]                                  dfe_ffe_error,
+    input pam_code_t     [      LANES-1:0]                                  dfe_ffe_decision,
+    input logic          [      LANES-1:0]                                  ffe_reg_clamp
 );
 
   // Count cycles from the port cycle n of a pair, f[2n] leaving in cycle n + OUT_CYCLE
@@ -32,9 +40,12 @@ module bgt_ffe_checker
   localparam int SUM_DELAY = GAIN_READ_CYCLE - FFE_TAP_READ_CYCLE;
   localparam int OUT_DELAY = OUT_CYCLE - GAIN_READ_CYCLE;
 
-  // Size the sample record for the oldest operand
-  localparam int OLDEST_OFFSET = CURSOR - (TAPS - 1) - LANES * FFE_TAP_READ_CYCLE;
+  // Size the sample record for the oldest regressor, which is older than every operand
+  localparam int OLDEST_OFFSET = CURSOR - (TAPS - 1) - LANES * LMS_UPDATE_CYCLE;
   localparam int RECORD_DEPTH = LANES - OLDEST_OFFSET;
+
+  // Scale of the gain-trim step, B
+  localparam int GAIN_STEP_SCALE = 10;
 
   // Bound every node
   localparam longint PRODUCT_BOUND = longint'(1) << ((ADC_W - 1) + (FFE_USED_W - 1));
@@ -57,6 +68,17 @@ module bgt_ffe_checker
   logic [COEF_DATA_W-1:0] model_rdata;
   longint request_data;
   int request_tap;
+  longint request_tap_clamped;
+  longint request_gain_clamped;
+  logic [TAPS-1:0] request_tap_load;
+  logic request_gain_load;
+
+  longint regressor_expected[LANES][TAPS];
+  longint regressor_value[LANES][TAPS];
+  longint tap_next[TAPS];
+  longint gain_next;
+  logic [LANES-1:0] clamp_expected;
+  logic [LANES-1:0] clamp_held;
 
   longint tap_used[TAPS];
   longint gain_used;
@@ -81,6 +103,9 @@ module bgt_ffe_checker
   longint tap_value[TAPS];
 
   function automatic longint rnd(longint value, int shift);
+    if (shift == 0) begin
+      return value;
+    end
     return (value + (longint'(1) << (shift - 1))) >>> shift;
   endfunction
 
@@ -138,10 +163,21 @@ module bgt_ffe_checker
     end
   end
 
-  // Select the addressed coefficient of the model
+  // Decode the request
   always_comb begin
     request_data = longint'(reg_ffe_coef_req.data);
     request_tap = int'(reg_ffe_coef_req.tap);
+    request_tap_clamped = clamp(request_data, -TAP_MAX, TAP_MAX);
+    request_gain_clamped = clamp(request_data, 0, GAIN_MAX);
+    request_gain_load = reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_GAIN);
+    for (int k = 0; k < TAPS; k++) begin
+      request_tap_load[k] = reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_FFE) &&
+          (request_tap == k);
+    end
+  end
+
+  // Select the addressed coefficient of the model
+  always_comb begin
     model_read_value = '0;
     if (reg_ffe_coef_req.unit == COEF_UNIT_GAIN) begin
       model_read_value = COEF_DATA_W'(model_gain_stored);
@@ -150,7 +186,61 @@ module bgt_ffe_checker
     end
   end
 
-  // Model the stored coefficients and the read data from the requests
+  // Find x[m + P - k] of symbol m = 2n + l in cycle n + LMS_UPDATE_CYCLE
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        regressor_expected[l][k] =
+            longint'(x_record[record_entry(l+CURSOR-k-LANES*LMS_UPDATE_CYCLE)]);
+      end
+    end
+  end
+
+  // Update the model symbol by symbol, then let a load overwrite the result
+  always_comb begin
+    longint err;
+    longint unclamped;
+    unclamped = 0;
+    for (int k = 0; k < TAPS; k++) begin
+      tap_next[k] = longint'(model_tap_stored[k]);
+    end
+    gain_next = longint'(model_gain_stored);
+    for (int l = 0; l < LANES; l++) begin
+      err = longint'(dfe_ffe_error[l]);
+      clamp_expected[l] = 1'b0;
+      if (reg_ffe_adapt_enable) begin
+        for (int k = 0; k < TAPS; k++) begin
+          if (k != CURSOR) begin
+            unclamped = tap_next[k] - rnd(err * regressor_expected[l][k], int'(reg_ffe_adapt_step));
+            tap_next[k] = clamp(unclamped, -TAP_MAX, TAP_MAX);
+            if (tap_next[k] != unclamped) begin
+              clamp_expected[l] = 1'b1;
+            end
+          end
+        end
+      end
+      if (reg_gain_adapt_enable) begin
+        unclamped = gain_next - rnd(
+          err * longint'(dfe_ffe_decision[l]) * (longint'(1) << GAIN_STEP_SCALE),
+          int'(reg_gain_adapt_step)
+        );
+        gain_next = clamp(unclamped, 0, GAIN_MAX);
+        if (gain_next != unclamped) begin
+          clamp_expected[l] = 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < TAPS; k++) begin
+      if (request_tap_load[k]) begin
+        tap_next[k] = request_tap_clamped;
+      end
+    end
+    if (request_gain_load) begin
+      gain_next = request_gain_clamped;
+    end
+  end
+
+  // Register the model and the read data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < TAPS; k++) begin
@@ -158,16 +248,15 @@ module bgt_ffe_checker
       end
       model_gain_stored <= GAIN_RESET;
       model_rdata <= '0;
+      clamp_held <= '0;
     end else begin
+      for (int k = 0; k < TAPS; k++) begin
+        model_tap_stored[k] <= FFE_COEF_W'(tap_next[k]);
+      end
+      model_gain_stored <= GAIN_COEF_W'(gain_next);
+      clamp_held <= clamp_expected;
       if (reg_ffe_coef_req.read) begin
         model_rdata <= model_read_value;
-      end
-      if (reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_GAIN)) begin
-        model_gain_stored <= GAIN_COEF_W'(clamp(request_data, 0, GAIN_MAX));
-      end
-      if (reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_FFE) && (request_tap < TAPS))
-      begin
-        model_tap_stored[request_tap] <= FFE_COEF_W'(clamp(request_data, -TAP_MAX, TAP_MAX));
       end
     end
   end
@@ -246,8 +335,9 @@ module bgt_ffe_checker
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int k = 0; k < TAPS; k++) begin
-        operand_value[l][k] = longint'($signed(adc_tap_sample_s1[l][k]));
-        product_value[l][k] = longint'($signed(tap_sum_product_s2[l][k]));
+        operand_value[l][k]   = longint'($signed(adc_tap_sample_s1[l][k]));
+        product_value[l][k]   = longint'($signed(tap_sum_product_s2[l][k]));
+        regressor_value[l][k] = longint'($signed(adc_lms_regressor_s1[l][k]));
       end
       sum_value[l]  = longint'($signed(sum_gain_acc_s3[l]));
       gain_value[l] = longint'($signed(gain_out_product_s4[l]));
@@ -271,6 +361,10 @@ module bgt_ffe_checker
       a_product_value :
       assert property (disable iff (!rst_n) edge_seen && (cycle_count >= PRODUCT_CYCLE) |->
                        product_value[l][k] == product_held[l][k]);
+
+      a_regressor_value :
+      assert property (disable iff (!rst_n) edge_seen |->
+                       regressor_value[l][k] == regressor_expected[l][k]);
 
       a_product_bound :
       assert property (disable iff (!rst_n) edge_seen |->
@@ -300,6 +394,9 @@ module bgt_ffe_checker
     a_sat_flag :
     assert property (disable iff (!rst_n) edge_seen |->
                      ffe_reg_sat[l] == sat_delay[OUT_DELAY-1][l]);
+
+    a_clamp_flag :
+    assert property (disable iff (!rst_n) edge_seen |-> ffe_reg_clamp[l] == clamp_held[l]);
   end
 
   // Compare the stored coefficients with the model
@@ -310,7 +407,41 @@ module bgt_ffe_checker
   end
 
   a_gain_stored :
-  assert property (disable iff (!rst_n) edge_seen |-> bank_read_gain_stored == model_gain_stored);
+  assert property (disable iff (!rst_n) edge_seen |-> bank_ffe_gain_stored == model_gain_stored);
+
+  // Check the write rules without the model
+  for (genvar k = 0; k < TAPS; k++) begin : g_rule
+    a_tap_disabled_hold :
+    assert property (disable iff (!rst_n) edge_seen && !reg_ffe_adapt_enable &&
+                     !request_tap_load[k] |=> $stable(
+        bank_ffe_tap_stored[k]
+    ));
+
+    a_tap_load_wins :
+    assert property (disable iff (!rst_n) edge_seen && request_tap_load[k] |=>
+                     tap_value[k] == $past(
+        request_tap_clamped
+    ));
+  end
+
+  a_main_tap_hold :
+  assert property (disable iff (!rst_n) edge_seen && !request_tap_load[CURSOR] |=> $stable(
+      bank_ffe_tap_stored[CURSOR]
+  ));
+
+  a_gain_disabled_hold :
+  assert property (disable iff (!rst_n) edge_seen && !reg_gain_adapt_enable && !request_gain_load
+                   |=> $stable(
+      bank_ffe_gain_stored
+  ) && $stable(
+      bank_ffe_gain_used
+  ));
+
+  a_gain_load_wins :
+  assert property (disable iff (!rst_n) edge_seen && request_gain_load |=>
+                   longint'(bank_ffe_gain_stored) == $past(
+      request_gain_clamped
+  ));
 
   a_gain_used :
   assert property (disable iff (!rst_n) edge_seen |-> longint'(bank_ffe_gain_used) == gain_used);
@@ -321,9 +452,9 @@ module bgt_ffe_checker
 
   // Check the reset state one edge after reset is seen
   a_reset_state :
-  assert property (!rst_n |=> ffe_dfe_out == '0 && ffe_reg_sat == '0 && ffe_reg_coef_rdata == '0 &&
-                   bank_ffe_tap_stored[CURSOR] == FFE_MAIN_RESET &&
-                   bank_read_gain_stored == GAIN_RESET);
+  assert property (!rst_n |=> ffe_dfe_out == '0 && ffe_reg_sat == '0 && ffe_reg_clamp == '0 &&
+                   ffe_reg_coef_rdata == '0 && bank_ffe_tap_stored[CURSOR] == FFE_MAIN_RESET &&
+                   bank_ffe_gain_stored == GAIN_RESET);
 
 endmodule
 
@@ -336,13 +467,21 @@ bind bgt_ffe bgt_ffe_checker #(
     .adc_ffe_sample       (adc_ffe_sample),
     .reg_ffe_coef_req     (reg_ffe_coef_req),
     .adc_tap_sample_s1    (adc_tap_sample_s1),
+    .adc_lms_regressor_s1 (adc_lms_regressor_s1),
     .bank_ffe_tap_stored  (bank_ffe_tap_stored),
-    .bank_read_gain_stored(u_coef_bank.bank_read_gain_stored),
+    .bank_ffe_gain_stored (bank_ffe_gain_stored),
     .bank_ffe_gain_used   (bank_ffe_gain_used),
     .tap_sum_product_s2   (tap_sum_product_s2),
     .sum_gain_acc_s3      (sum_gain_acc_s3),
     .gain_out_product_s4  (gain_out_product_s4),
     .ffe_dfe_out          (ffe_dfe_out),
     .ffe_reg_sat          (ffe_reg_sat),
-    .ffe_reg_coef_rdata   (ffe_reg_coef_rdata)
+    .ffe_reg_coef_rdata   (ffe_reg_coef_rdata),
+    .reg_ffe_adapt_enable (reg_ffe_adapt_enable),
+    .reg_ffe_adapt_step   (reg_ffe_adapt_step),
+    .reg_gain_adapt_enable(reg_gain_adapt_enable),
+    .reg_gain_adapt_step  (reg_gain_adapt_step),
+    .dfe_ffe_error        (dfe_ffe_error),
+    .dfe_ffe_decision     (dfe_ffe_decision),
+    .ffe_reg_clamp        (ffe_reg_clamp)
 );

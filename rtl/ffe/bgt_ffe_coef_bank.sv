@@ -6,21 +6,22 @@ module bgt_ffe_coef_bank
     parameter int TAPS   = FFE_TAPS,
     parameter int CURSOR = FFE_CURSOR
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // The pair and filter fields are not used, because the pair wrapper has matched the pair and
     // the FFE has no filters.
-    input  coef_req_t                                    reg_bank_coef_req,
+    input  coef_req_t                                   reg_bank_coef_req,
     // The main tap takes loads only, so its update enable and value are not used.
-    input  logic      [       TAPS-1:0]                  lms_bank_tap_update,
-    input  logic      [       TAPS-1:0][COEF_DATA_W-1:0] lms_bank_tap_value,
+    input  logic      [       TAPS-1:0]                 lms_bank_tap_update,
+    input  logic      [       TAPS-1:0][FFE_COEF_W-1:0] lms_bank_tap_value,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                         lms_bank_gain_update,
-    input  logic      [COEF_DATA_W-1:0]                  lms_bank_gain_value,
-    output logic      [       TAPS-1:0][ FFE_COEF_W-1:0] bank_ffe_tap_stored,
-    output logic      [GAIN_USED_W-1:0]                  bank_ffe_gain_used,
-    output logic      [COEF_DATA_W-1:0]                  bank_reg_coef_rdata
+    input  logic                                        lms_bank_gain_update,
+    input  logic      [GAIN_COEF_W-1:0]                 lms_bank_gain_value,
+    output logic      [       TAPS-1:0][FFE_COEF_W-1:0] bank_ffe_tap_stored,
+    output logic      [GAIN_COEF_W-1:0]                 bank_ffe_gain_stored,
+    output logic      [GAIN_USED_W-1:0]                 bank_ffe_gain_used,
+    output logic      [COEF_DATA_W-1:0]                 bank_reg_coef_rdata
 );
 
   localparam int TAP_INDEX_W = $clog2(TAPS);
@@ -36,13 +37,11 @@ module bgt_ffe_coef_bank
   logic reg_tap_unit;
   logic reg_gain_unit;
   logic reg_gain_load_hit;
-  logic [GAIN_COEF_W-1:0] lms_gain_clamped;
   logic bank_gain_write_enable;
   logic [GAIN_COEF_W-1:0] bank_gain_write_value;
-  logic [GAIN_COEF_W-1:0] bank_read_gain_stored;
   logic [COEF_DATA_W-1:0] bank_read_value;
 
-  // Limit a written tap to its symmetric range
+  // Limit a loaded tap to its symmetric range
   function automatic logic [FFE_COEF_W-1:0] clamp_tap(logic signed [COEF_DATA_W-1:0] value);
     if (value > TAP_LIMIT) begin
       return FFE_COEF_MAX;
@@ -52,7 +51,7 @@ module bgt_ffe_coef_bank
     return value[FFE_COEF_W-1:0];
   endfunction
 
-  // Limit a written gain trim to its range from zero
+  // Limit a loaded gain trim to its range from zero
   function automatic logic [GAIN_COEF_W-1:0] clamp_gain(logic signed [COEF_DATA_W-1:0] value);
     if (value > GAIN_LIMIT) begin
       return GAIN_COEF_MAX;
@@ -74,7 +73,6 @@ module bgt_ffe_coef_bank
 
     logic reg_tap_load_hit;
     logic lms_tap_update_hit;
-    logic [FFE_COEF_W-1:0] lms_tap_clamped;
     logic bank_tap_write_enable;
     logic [FFE_COEF_W-1:0] bank_tap_write_value;
 
@@ -88,10 +86,9 @@ module bgt_ffe_coef_bank
       assign lms_tap_update_hit = lms_bank_tap_update[k];
     end
 
-    // Let a load win over an update
+    // Let a load win over an update, which arrives clamped
     assign bank_tap_write_enable = reg_tap_load_hit || lms_tap_update_hit;
-    assign lms_tap_clamped = clamp_tap(lms_bank_tap_value[k]);
-    assign bank_tap_write_value = reg_tap_load_hit ? reg_tap_clamped : lms_tap_clamped;
+    assign bank_tap_write_value  = reg_tap_load_hit ? reg_tap_clamped : lms_bank_tap_value[k];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -105,14 +102,13 @@ module bgt_ffe_coef_bank
   // Store the gain trim
   assign reg_gain_load_hit = reg_bank_coef_req.load && reg_gain_unit;
   assign bank_gain_write_enable = reg_gain_load_hit || lms_bank_gain_update;
-  assign lms_gain_clamped = clamp_gain(lms_bank_gain_value);
-  assign bank_gain_write_value = reg_gain_load_hit ? reg_gain_clamped : lms_gain_clamped;
+  assign bank_gain_write_value = reg_gain_load_hit ? reg_gain_clamped : lms_bank_gain_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_read_gain_stored <= GAIN_RESET;
+      bank_ffe_gain_stored <= GAIN_RESET;
     end else if (bank_gain_write_enable) begin
-      bank_read_gain_stored <= bank_gain_write_value;
+      bank_ffe_gain_stored <= bank_gain_write_value;
     end
   end
 
@@ -129,7 +125,7 @@ module bgt_ffe_coef_bank
   // Select the read value
   always_comb begin
     if (reg_gain_unit) begin
-      bank_read_value = COEF_DATA_W'(bank_read_gain_stored);
+      bank_read_value = COEF_DATA_W'(bank_ffe_gain_stored);
     end else begin
       bank_read_value =
           COEF_DATA_W'($signed(bank_ffe_tap_stored[reg_bank_coef_req.tap[TAP_INDEX_W-1:0]]));

@@ -12,10 +12,19 @@ module bgt_next_canceller
     input  cancel_shift_t                                     reg_nx_shift,
     input  coef_req_t                                         reg_nx_coef_req,
     output logic           [ COEF_DATA_W-1:0]                 nx_reg_coef_rdata,
-    output next_estimate_t [       LANES-1:0]                 nx_dfe_estimate
+    output next_estimate_t [       LANES-1:0]                 nx_dfe_estimate,
+    input  logic                                              reg_nx_adapt_enable,
+    input  step_t                                             reg_nx_adapt_step,
+    input  slicer_error_t  [       LANES-1:0]                 pair_nx_error,
+    output logic           [       LANES-1:0]                 nx_reg_clamp
 );
 
-  logic [NEXT_FILTERS*TAPS-1:0][CANCEL_USED_W-1:0] cbk_flt_coef;
+  localparam int COEFS = NEXT_FILTERS * TAPS;
+
+  logic [COEFS-1:0][CANCEL_USED_W-1:0] cbk_flt_coef;
+  logic [COEFS-1:0][CANCEL_COEF_W-1:0] cbk_lms_coef;
+  logic [COEFS-1:0]                    lms_cbk_write;
+  logic [COEFS-1:0][CANCEL_COEF_W-1:0] lms_cbk_coef;
 
   // Store the taps of the three filters
   bgt_cancel_bank #(
@@ -26,7 +35,10 @@ module bgt_next_canceller
       .rst_n             (rst_n),
       .reg_cbk_coef_req  (reg_nx_coef_req),
       .cbk_reg_coef_rdata(nx_reg_coef_rdata),
-      .cbk_flt_coef      (cbk_flt_coef)
+      .cbk_flt_coef      (cbk_flt_coef),
+      .lms_cbk_write     (lms_cbk_write),
+      .lms_cbk_coef      (lms_cbk_coef),
+      .cbk_lms_coef      (cbk_lms_coef)
   );
 
   // Sum the three filters in one adder tree
@@ -42,6 +54,24 @@ module bgt_next_canceller
       .cbk_flt_coef    (cbk_flt_coef),
       .reg_flt_shift   (reg_nx_shift),
       .flt_dfe_estimate(nx_dfe_estimate)
+  );
+
+  // Adapt the three filters from the one error
+  bgt_cancel_lms #(
+      .FILTERS   (NEXT_FILTERS),
+      .TAPS      (TAPS),
+      .HIST_DEPTH(HIST_DEPTH)
+  ) u_lms (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .txh_lms_hist  (txh_nx_hist),
+      .cbk_lms_coef  (cbk_lms_coef),
+      .reg_lms_enable(reg_nx_adapt_enable),
+      .reg_lms_step  (reg_nx_adapt_step),
+      .pair_lms_error(pair_nx_error),
+      .lms_cbk_write (lms_cbk_write),
+      .lms_cbk_coef  (lms_cbk_coef),
+      .lms_reg_clamp (nx_reg_clamp)
   );
 
 endmodule

@@ -24,7 +24,8 @@ module bgt_apb_regs
     input  logic         [ NUM_PAIRS-1:0][COEF_SLOTS-1:0][COEF_DATA_W-1:0] pair_reg_coef_rdata,
     output port_config_t                                                   reg_top_port_config,
     output pair_config_t [ NUM_PAIRS-1:0]                                  reg_pair_config,
-    output coef_req_t                                                      reg_pair_coef_req
+    output coef_req_t                                                      reg_pair_coef_req,
+    output adapt_ctrl_t                                                    reg_pair_adapt_ctrl
 );
 
   localparam int WORD_LSB = 2;
@@ -47,6 +48,10 @@ module bgt_apb_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ILLEGAL_TX = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FFE_SAT = 12'h050;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_SUM_SAT = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADAPT_CTRL = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADAPT_STEP = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FREEZE = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CLAMP = 12'h080;
 
   // Constant and reset words
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4247_5401;
@@ -70,6 +75,11 @@ module bgt_apb_regs
   localparam int COEF_UNIT_LSB = 16;
   localparam int COEF_UNIT_W = $bits(coef_unit_e);
   localparam int COEF_CMD_W = $bits(coef_cmd_e);
+  localparam int ADAPT_MASK_LSB = 0;
+  localparam int ADAPT_RESIDUAL_BIT = 8;
+  localparam int ADAPT_STEP_LSB = 0;
+  localparam int FREEZE_UNIT_LSB = 0;
+  localparam int FREEZE_GLOBAL_BIT = 31;
 
   localparam port_config_t PORT_CONFIG_RESET = '{
       shaper_main: SHAPER_RESET[SHAPER_MAIN_LSB+:SHAPER_MAIN_W],
@@ -79,7 +89,7 @@ module bgt_apb_regs
       afe_gain: AFE_RESET[AFE_GAIN_LSB+:AFE_GAIN_W]
   };
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SEL_NONE,
     SEL_ID,
     SEL_CTRL,
@@ -95,7 +105,11 @@ module bgt_apb_regs
     SEL_CNT_ILLEGAL_PHASE,
     SEL_CNT_ILLEGAL_TX,
     SEL_CNT_FFE_SAT,
-    SEL_CNT_SUM_SAT
+    SEL_CNT_SUM_SAT,
+    SEL_ADAPT_CTRL,
+    SEL_ADAPT_STEP,
+    SEL_FREEZE,
+    SEL_CNT_CLAMP
   } reg_select_e;
 
   logic        [        APB_ADDR_W-1:0] word_addr;
@@ -126,6 +140,13 @@ module bgt_apb_regs
   counter_t    [         NUM_PAIRS-1:0] cnt_illegal_tx;
   counter_t    [         NUM_PAIRS-1:0] cnt_ffe_sat;
   counter_t    [         NUM_PAIRS-1:0] cnt_sum_sat;
+  counter_t    [         NUM_PAIRS-1:0] cnt_clamp;
+
+  logic        [       ADAPT_UNITS-1:0] adapt_mask;
+  logic                                 adapt_residual;
+  step_t       [       ADAPT_UNITS-1:0] adapt_step;
+  logic        [       ADAPT_UNITS-1:0] freeze_unit;
+  logic                                 freeze_global;
 
   logic                                 unused_apb_bits;
 
@@ -148,6 +169,9 @@ module bgt_apb_regs
       ADDR_COEF_RDATA: reg_select = SEL_COEF_RDATA;
       ADDR_COEF_CMD: reg_select = SEL_COEF_CMD;
       ADDR_CNT_ILLEGAL_PHASE: reg_select = SEL_CNT_ILLEGAL_PHASE;
+      ADDR_ADAPT_CTRL: reg_select = SEL_ADAPT_CTRL;
+      ADDR_ADAPT_STEP: reg_select = SEL_ADAPT_STEP;
+      ADDR_FREEZE: reg_select = SEL_FREEZE;
       default: begin
         if (word_group == ADDR_CNT_ILLEGAL_TX[APB_ADDR_W-1:GROUP_LSB]) begin
           reg_select = SEL_CNT_ILLEGAL_TX;
@@ -155,6 +179,8 @@ module bgt_apb_regs
           reg_select = SEL_CNT_FFE_SAT;
         end else if (word_group == ADDR_CNT_SUM_SAT[APB_ADDR_W-1:GROUP_LSB]) begin
           reg_select = SEL_CNT_SUM_SAT;
+        end else if (word_group == ADDR_CNT_CLAMP[APB_ADDR_W-1:GROUP_LSB]) begin
+          reg_select = SEL_CNT_CLAMP;
         end else begin
           reg_select = SEL_NONE;
         end
@@ -236,6 +262,42 @@ module bgt_apb_regs
       end
     end
   end
+
+  // Store the adaptation controls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_mask     <= '0;
+      adapt_residual <= 1'b0;
+    end else if (write_ok && (reg_select == SEL_ADAPT_CTRL)) begin
+      adapt_mask     <= pwdata[ADAPT_MASK_LSB+:ADAPT_UNITS];
+      adapt_residual <= pwdata[ADAPT_RESIDUAL_BIT];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_step <= '0;
+    end else if (write_ok && (reg_select == SEL_ADAPT_STEP)) begin
+      adapt_step <= pwdata[ADAPT_STEP_LSB+:ADAPT_UNITS*STEP_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freeze_unit   <= '0;
+      freeze_global <= 1'b0;
+    end else if (write_ok && (reg_select == SEL_FREEZE)) begin
+      freeze_unit   <= pwdata[FREEZE_UNIT_LSB+:ADAPT_UNITS];
+      freeze_global <= pwdata[FREEZE_GLOBAL_BIT];
+    end
+  end
+
+  // Combine mask and freeze without a flop
+  // The units read these controls in the update cycle itself. A write that
+  // completes in cycle C0 therefore governs the updates made from cycle C1 on.
+  assign reg_pair_adapt_ctrl.enable = adapt_mask & ~freeze_unit & ~{ADAPT_UNITS{freeze_global}};
+  assign reg_pair_adapt_ctrl.residual = adapt_residual;
+  assign reg_pair_adapt_ctrl.step = adapt_step;
 
   // Capture the coefficient address and data
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,6 +388,16 @@ module bgt_apb_regs
         .regs_cnt_clear (counter_pair_match && (reg_select == SEL_CNT_SUM_SAT)),
         .cnt_regs_count (cnt_sum_sat[pair])
     );
+
+    bgt_regs_counter #(
+        .EVENTS(LANES)
+    ) u_cnt_clamp (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .regs_cnt_events(pair_reg_events[pair].clamp),
+        .regs_cnt_clear (counter_pair_match && (reg_select == SEL_CNT_CLAMP)),
+        .cnt_regs_count (cnt_clamp[pair])
+    );
   end
 
   // Select the read word
@@ -373,6 +445,16 @@ module bgt_apb_regs
       SEL_CNT_ILLEGAL_TX: read_word[COUNTER_W-1:0] = cnt_illegal_tx[counter_pair];
       SEL_CNT_FFE_SAT: read_word[COUNTER_W-1:0] = cnt_ffe_sat[counter_pair];
       SEL_CNT_SUM_SAT: read_word[COUNTER_W-1:0] = cnt_sum_sat[counter_pair];
+      SEL_ADAPT_CTRL: begin
+        read_word[ADAPT_MASK_LSB+:ADAPT_UNITS] = adapt_mask;
+        read_word[ADAPT_RESIDUAL_BIT] = adapt_residual;
+      end
+      SEL_ADAPT_STEP: read_word[ADAPT_STEP_LSB+:ADAPT_UNITS*STEP_W] = adapt_step;
+      SEL_FREEZE: begin
+        read_word[FREEZE_UNIT_LSB+:ADAPT_UNITS] = freeze_unit;
+        read_word[FREEZE_GLOBAL_BIT] = freeze_global;
+      end
+      SEL_CNT_CLAMP: read_word[COUNTER_W-1:0] = cnt_clamp[counter_pair];
       default: read_word = '0;
     endcase
   end

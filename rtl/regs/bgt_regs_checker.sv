@@ -19,7 +19,8 @@ module bgt_regs_checker
     input logic         [ NUM_PAIRS-1:0][COEF_SLOTS-1:0][COEF_DATA_W-1:0] pair_reg_coef_rdata,
     input logic         [APB_DATA_W-1:0]                                  coef_rdata,
     input coef_req_t                                                      reg_pair_coef_req,
-    input pair_config_t [ NUM_PAIRS-1:0]                                  reg_pair_config
+    input pair_config_t [ NUM_PAIRS-1:0]                                  reg_pair_config,
+    input adapt_ctrl_t                                                    reg_pair_adapt_ctrl
 );
 
   localparam int WORD_LSB = 2;
@@ -42,6 +43,17 @@ module bgt_regs_checker
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ILLEGAL_TX = APB_ADDR_W'('h040);
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FFE_SAT = APB_ADDR_W'('h050);
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_SUM_SAT = APB_ADDR_W'('h060);
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADAPT_CTRL = APB_ADDR_W'('h070);
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADAPT_STEP = APB_ADDR_W'('h074);
+  localparam logic [APB_ADDR_W-1:0] ADDR_FREEZE = APB_ADDR_W'('h078);
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CLAMP = APB_ADDR_W'('h080);
+
+  // Writable bits of the adaptation registers
+  localparam logic [APB_DATA_W-1:0] ADAPT_CTRL_BITS = 32'h0000_011F;
+  localparam logic [APB_DATA_W-1:0] ADAPT_STEP_BITS = 32'h01FF_FFFF;
+  localparam logic [APB_DATA_W-1:0] FREEZE_BITS = 32'h8000_001F;
+  localparam int RESIDUAL_BIT = 8;
+  localparam int GLOBAL_BIT = 31;
 
   // COEF_ADDR fields
   localparam int COEF_TAP_LSB = 0;
@@ -76,6 +88,18 @@ module bgt_regs_checker
     endcase
   endfunction
 
+  // Derive the unit controls from the three register words
+  function automatic adapt_ctrl_t adapt_expected(
+      logic [APB_DATA_W-1:0] ctrl, logic [APB_DATA_W-1:0] step, logic [APB_DATA_W-1:0] freeze);
+    adapt_ctrl_t controls;
+    for (int unit = 0; unit < ADAPT_UNITS; unit++) begin
+      controls.enable[unit] = ctrl[unit] && !freeze[unit] && !freeze[GLOBAL_BIT];
+      controls.step[unit]   = step[unit*STEP_W+:STEP_W];
+    end
+    controls.residual = ctrl[RESIDUAL_BIT];
+    return controls;
+  endfunction
+
   // Add the events of a cycle to a counter
   function automatic int counted(int count, logic [LANES-1:0] flags, logic clear);
     int events = $countones(flags);
@@ -96,6 +120,7 @@ module bgt_regs_checker
   logic                                             in_illegal_tx;
   logic                                             in_ffe_sat;
   logic                                             in_sum_sat;
+  logic                                             in_clamp;
   logic                                             addr_mapped;
   logic                                             counter_addressed;
   logic                                             addr_read_only;
@@ -124,16 +149,23 @@ module bgt_regs_checker
   logic        [                    PAIR_IDX_W-1:0] pair_c2;
   logic                                             busy_expected;
   logic        [                    APB_DATA_W-1:0] rdata_held;
+  logic        [                    APB_DATA_W-1:0] adapt_ctrl_held;
+  logic        [                    APB_DATA_W-1:0] adapt_step_held;
+  logic        [                    APB_DATA_W-1:0] freeze_held;
+  logic        [                    APB_DATA_W-1:0] adapt_read_expected;
+  logic                                             adapt_addressed;
 
   int                                               count_phase;
   int                                               count_illegal_tx       [NUM_PAIRS];
   int                                               count_ffe_sat          [NUM_PAIRS];
   int                                               count_sum_sat          [NUM_PAIRS];
+  int                                               count_clamp            [NUM_PAIRS];
   int                                               count_expected;
   logic                                             clear_phase;
   logic        [                     NUM_PAIRS-1:0] clear_illegal_tx;
   logic        [                     NUM_PAIRS-1:0] clear_ffe_sat;
   logic        [                     NUM_PAIRS-1:0] clear_sum_sat;
+  logic        [                     NUM_PAIRS-1:0] clear_clamp;
 
   initial edge_seen = 1'b0;
 
@@ -159,14 +191,16 @@ module bgt_regs_checker
       (word_addr < ADDR_CNT_FFE_SAT + APB_ADDR_W'(PAIR_STRIDE * NUM_PAIRS));
   assign in_sum_sat = (word_addr >= ADDR_CNT_SUM_SAT) &&
       (word_addr < ADDR_CNT_SUM_SAT + APB_ADDR_W'(PAIR_STRIDE * NUM_PAIRS));
+  assign in_clamp = (word_addr >= ADDR_CNT_CLAMP) &&
+      (word_addr < ADDR_CNT_CLAMP + APB_ADDR_W'(PAIR_STRIDE * NUM_PAIRS));
 
   always_comb begin
     case (word_addr)
       ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_AFE, ADDR_SHAPER, ADDR_DESKEW, ADDR_CANCEL_SHIFT,
           ADDR_COEF_ADDR, ADDR_COEF_WDATA, ADDR_COEF_RDATA, ADDR_COEF_CMD,
-          ADDR_CNT_ILLEGAL_PHASE:
+          ADDR_CNT_ILLEGAL_PHASE, ADDR_ADAPT_CTRL, ADDR_ADAPT_STEP, ADDR_FREEZE:
       addr_mapped = 1'b1;
-      default: addr_mapped = in_illegal_tx || in_ffe_sat || in_sum_sat;
+      default: addr_mapped = in_illegal_tx || in_ffe_sat || in_sum_sat || in_clamp;
     endcase
   end
 
@@ -231,14 +265,39 @@ module bgt_regs_checker
 
   assign busy_expected = in_c1 || in_c2;
 
+  // Record the adaptation registers as written
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adapt_ctrl_held <= '0;
+      adapt_step_held <= '0;
+      freeze_held     <= '0;
+    end else begin
+      if (write_done && (word_addr == ADDR_ADAPT_CTRL)) adapt_ctrl_held <= pwdata & ADAPT_CTRL_BITS;
+      if (write_done && (word_addr == ADDR_ADAPT_STEP)) adapt_step_held <= pwdata & ADAPT_STEP_BITS;
+      if (write_done && (word_addr == ADDR_FREEZE)) freeze_held <= pwdata & FREEZE_BITS;
+    end
+  end
+
+  assign adapt_addressed = (word_addr == ADDR_ADAPT_CTRL) || (word_addr == ADDR_ADAPT_STEP) ||
+      (word_addr == ADDR_FREEZE);
+
+  always_comb begin
+    case (word_addr)
+      ADDR_ADAPT_CTRL: adapt_read_expected = adapt_ctrl_held;
+      ADDR_ADAPT_STEP: adapt_read_expected = adapt_step_held;
+      default: adapt_read_expected = freeze_held;
+    endcase
+  end
+
   // Count the events of every counter
-  assign clear_phase   = write_done && (word_addr == ADDR_CNT_ILLEGAL_PHASE);
+  assign clear_phase = write_done && (word_addr == ADDR_CNT_ILLEGAL_PHASE);
 
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       clear_illegal_tx[pair] = write_done && in_illegal_tx && (int'(word_pair) == pair);
       clear_ffe_sat[pair]    = write_done && in_ffe_sat && (int'(word_pair) == pair);
       clear_sum_sat[pair]    = write_done && in_sum_sat && (int'(word_pair) == pair);
+      clear_clamp[pair]      = write_done && in_clamp && (int'(word_pair) == pair);
     end
   end
 
@@ -249,6 +308,7 @@ module bgt_regs_checker
         count_illegal_tx[pair] <= 0;
         count_ffe_sat[pair]    <= 0;
         count_sum_sat[pair]    <= 0;
+        count_clamp[pair]      <= 0;
       end
     end else begin
       count_phase <= counted(count_phase, LANES'(seq_reg_illegal), clear_phase);
@@ -262,19 +322,23 @@ module bgt_regs_checker
         count_sum_sat[pair] <= counted(
             count_sum_sat[pair], pair_reg_events[pair].sum_sat, clear_sum_sat[pair]
         );
+        count_clamp[pair] <= counted(
+            count_clamp[pair], pair_reg_events[pair].clamp, clear_clamp[pair]
+        );
       end
     end
   end
 
   // Look up the counter addressed
   assign counter_addressed = (word_addr == ADDR_CNT_ILLEGAL_PHASE) || in_illegal_tx || in_ffe_sat ||
-      in_sum_sat;
+      in_sum_sat || in_clamp;
 
   always_comb begin
     count_expected = count_phase;
     if (in_illegal_tx) count_expected = count_illegal_tx[word_pair];
     if (in_ffe_sat) count_expected = count_ffe_sat[word_pair];
     if (in_sum_sat) count_expected = count_sum_sat[word_pair];
+    if (in_clamp) count_expected = count_clamp[word_pair];
   end
 
   default clocking @(posedge clk);
@@ -346,6 +410,16 @@ module bgt_regs_checker
   a_counter_read :
   assert property (edge_seen && read_done && counter_addressed |-> int'(prdata) == count_expected);
 
+  // Read the adaptation registers as written
+  a_adapt_read :
+  assert property (edge_seen && read_done && adapt_addressed |-> prdata == adapt_read_expected);
+
+  // Drive the unit controls from the registers held in the same cycle
+  a_adapt_controls :
+  assert property (edge_seen |-> reg_pair_adapt_ctrl == adapt_expected(
+      adapt_ctrl_held, adapt_step_held, freeze_held
+  ));
+
   // Keep stored delays in range
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
     a_deskew_max :
@@ -371,5 +445,6 @@ bind bgt_apb_regs bgt_regs_checker u_regs_checker (
     .pair_reg_coef_rdata(pair_reg_coef_rdata),
     .coef_rdata         (coef_rdata),
     .reg_pair_coef_req  (reg_pair_coef_req),
-    .reg_pair_config    (reg_pair_config)
+    .reg_pair_config    (reg_pair_config),
+    .reg_pair_adapt_ctrl(reg_pair_adapt_ctrl)
 );

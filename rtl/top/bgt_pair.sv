@@ -14,6 +14,7 @@ module bgt_pair
     input  pair_config_t                                        reg_pair_config,
     input  logic                                                top_dfe_training,
     input  coef_req_t                                           reg_pair_coef_req,
+    input  adapt_ctrl_t                                         reg_pair_adapt_ctrl,
     input  pam_code_t    [ NEXT_FILTERS-1:0][TX_HIST_DEPTH-1:0] txh_nx_hist,
     output pam_code_t    [TX_HIST_DEPTH-1:0]                    txh_cancel_hist,
     output dac_word_t    [        LANES-1:0]                    txh_dac_word,
@@ -39,7 +40,11 @@ module bgt_pair
   logic           [LANES-1:0] txh_reg_illegal;
   logic           [LANES-1:0] ffe_reg_sat;
   logic           [LANES-1:0] dfe_reg_sat;
-  logic                       unused_lms_outputs;
+  slicer_error_t  [LANES-1:0] pair_cancel_error;
+  logic           [LANES-1:0] ec_reg_clamp;
+  logic           [LANES-1:0] nx_reg_clamp;
+  logic           [LANES-1:0] ffe_reg_clamp;
+  logic           [LANES-1:0] dfe_reg_clamp;
 
   // Pass on only the requests for this pair and unit
   assign reg_pair_match = (reg_pair_coef_req.pair == PAIR_IDX_W'(PAIR));
@@ -70,6 +75,17 @@ module bgt_pair
         (reg_pair_coef_req.unit == COEF_UNIT_DFE);
   end
 
+  // Pick the canceller error source
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (reg_pair_adapt_ctrl.residual) begin
+        pair_cancel_error[lane] = slicer_error_t'(dfe_lms_residual[lane]);
+      end else begin
+        pair_cancel_error[lane] = dfe_lms_error[lane];
+      end
+    end
+  end
+
   // Check, shape and record the TX codes
   bgt_tx_history u_tx_history (
       .clk                (clk),
@@ -84,52 +100,70 @@ module bgt_pair
 
   // Equalize and trim the gain
   bgt_ffe u_ffe (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .adc_ffe_sample    (adc_ffe_sample),
-      .reg_ffe_coef_req  (reg_ffe_coef_req),
-      .ffe_reg_coef_rdata(pair_reg_coef_rdata[COEF_SLOT_FFE]),
-      .ffe_dfe_out       (ffe_dfe_out),
-      .ffe_reg_sat       (ffe_reg_sat)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .adc_ffe_sample       (adc_ffe_sample),
+      .reg_ffe_coef_req     (reg_ffe_coef_req),
+      .ffe_reg_coef_rdata   (pair_reg_coef_rdata[COEF_SLOT_FFE]),
+      .ffe_dfe_out          (ffe_dfe_out),
+      .ffe_reg_sat          (ffe_reg_sat),
+      .reg_ffe_adapt_enable (reg_pair_adapt_ctrl.enable[ADAPT_FFE]),
+      .reg_ffe_adapt_step   (reg_pair_adapt_ctrl.step[ADAPT_FFE]),
+      .reg_gain_adapt_enable(reg_pair_adapt_ctrl.enable[ADAPT_GAIN]),
+      .reg_gain_adapt_step  (reg_pair_adapt_ctrl.step[ADAPT_GAIN]),
+      .dfe_ffe_error        (dfe_lms_error),
+      .dfe_ffe_decision     (dfe_dsk_decision),
+      .ffe_reg_clamp        (ffe_reg_clamp)
   );
 
   // Estimate the echo
   bgt_echo_canceller u_echo_canceller (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .txh_ec_hist      (txh_cancel_hist),
-      .reg_ec_shift     (reg_pair_config.echo_shift),
-      .reg_ec_coef_req  (reg_ec_coef_req),
-      .ec_reg_coef_rdata(pair_reg_coef_rdata[COEF_SLOT_ECHO]),
-      .ec_dfe_estimate  (ec_dfe_estimate)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .txh_ec_hist        (txh_cancel_hist),
+      .reg_ec_shift       (reg_pair_config.echo_shift),
+      .reg_ec_coef_req    (reg_ec_coef_req),
+      .ec_reg_coef_rdata  (pair_reg_coef_rdata[COEF_SLOT_ECHO]),
+      .ec_dfe_estimate    (ec_dfe_estimate),
+      .reg_ec_adapt_enable(reg_pair_adapt_ctrl.enable[ADAPT_ECHO]),
+      .reg_ec_adapt_step  (reg_pair_adapt_ctrl.step[ADAPT_ECHO]),
+      .pair_ec_error      (pair_cancel_error),
+      .ec_reg_clamp       (ec_reg_clamp)
   );
 
   // Estimate the NEXT from the other pairs
   bgt_next_canceller u_next_canceller (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .txh_nx_hist      (txh_nx_hist),
-      .reg_nx_shift     (reg_pair_config.next_shift),
-      .reg_nx_coef_req  (reg_nx_coef_req),
-      .nx_reg_coef_rdata(pair_reg_coef_rdata[COEF_SLOT_NEXT]),
-      .nx_dfe_estimate  (nx_dfe_estimate)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .txh_nx_hist        (txh_nx_hist),
+      .reg_nx_shift       (reg_pair_config.next_shift),
+      .reg_nx_coef_req    (reg_nx_coef_req),
+      .nx_reg_coef_rdata  (pair_reg_coef_rdata[COEF_SLOT_NEXT]),
+      .nx_dfe_estimate    (nx_dfe_estimate),
+      .reg_nx_adapt_enable(reg_pair_adapt_ctrl.enable[ADAPT_NEXT]),
+      .reg_nx_adapt_step  (reg_pair_adapt_ctrl.step[ADAPT_NEXT]),
+      .pair_nx_error      (pair_cancel_error),
+      .nx_reg_clamp       (nx_reg_clamp)
   );
 
   // Sum, equalize and slice
   bgt_dfe_slicer u_dfe_slicer (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ffe_dfe_out       (ffe_dfe_out),
-      .ec_dfe_estimate   (ec_dfe_estimate),
-      .nx_dfe_estimate   (nx_dfe_estimate),
-      .reg_dfe_training  (top_dfe_training),
-      .reg_dfe_coef_req  (reg_dfe_coef_req),
-      .dfe_reg_coef_rdata(pair_reg_coef_rdata[COEF_SLOT_DFE]),
-      .dfe_dsk_soft      (dfe_dsk_soft),
-      .dfe_dsk_decision  (dfe_dsk_decision),
-      .dfe_lms_error     (dfe_lms_error),
-      .dfe_lms_residual  (dfe_lms_residual),
-      .dfe_reg_sat       (dfe_reg_sat)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ffe_dfe_out         (ffe_dfe_out),
+      .ec_dfe_estimate     (ec_dfe_estimate),
+      .nx_dfe_estimate     (nx_dfe_estimate),
+      .reg_dfe_training    (top_dfe_training),
+      .reg_dfe_coef_req    (reg_dfe_coef_req),
+      .dfe_reg_coef_rdata  (pair_reg_coef_rdata[COEF_SLOT_DFE]),
+      .dfe_dsk_soft        (dfe_dsk_soft),
+      .dfe_dsk_decision    (dfe_dsk_decision),
+      .dfe_lms_error       (dfe_lms_error),
+      .dfe_lms_residual    (dfe_lms_residual),
+      .dfe_reg_sat         (dfe_reg_sat),
+      .reg_dfe_adapt_enable(reg_pair_adapt_ctrl.enable[ADAPT_DFE]),
+      .reg_dfe_adapt_step  (reg_pair_adapt_ctrl.step[ADAPT_DFE]),
+      .dfe_reg_clamp       (dfe_reg_clamp)
   );
 
   // Delay by the pair skew
@@ -148,7 +182,7 @@ module bgt_pair
   assign pair_reg_events.ffe_sat    = ffe_reg_sat;
   assign pair_reg_events.sum_sat    = dfe_reg_sat;
 
-  // Tie off the slicer error and residual until the LMS engines exist
-  assign unused_lms_outputs = ^{dfe_lms_error, dfe_lms_residual};
+  // Count a symbol once however many units clamped
+  assign pair_reg_events.clamp = ec_reg_clamp | nx_reg_clamp | ffe_reg_clamp | dfe_reg_clamp;
 
 endmodule

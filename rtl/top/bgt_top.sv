@@ -39,6 +39,7 @@ module bgt_top
   port_config_t reg_top_port_config;
   pair_config_t [NUM_PAIRS-1:0] reg_pair_config;
   coef_req_t reg_pair_coef_req;
+  adapt_ctrl_t reg_pair_adapt_ctrl;
   logic top_dfe_training;
   pair_events_t [NUM_PAIRS-1:0] pair_reg_events;
   logic [NUM_PAIRS-1:0][COEF_SLOTS-1:0][COEF_DATA_W-1:0] pair_reg_coef_rdata;
@@ -99,7 +100,8 @@ module bgt_top
       .pair_reg_coef_rdata    (pair_reg_coef_rdata),
       .reg_top_port_config    (reg_top_port_config),
       .reg_pair_config        (reg_pair_config),
-      .reg_pair_coef_req      (reg_pair_coef_req)
+      .reg_pair_coef_req      (reg_pair_coef_req),
+      .reg_pair_adapt_ctrl    (reg_pair_adapt_ctrl)
   );
 
   // Resolve the slicer symbol set
@@ -132,6 +134,7 @@ module bgt_top
         .reg_pair_config    (reg_pair_config[pair]),
         .top_dfe_training   (top_dfe_training),
         .reg_pair_coef_req  (reg_pair_coef_req),
+        .reg_pair_adapt_ctrl(reg_pair_adapt_ctrl),
         .txh_nx_hist        (txh_nx_hist[pair]),
         .txh_cancel_hist    (txh_cancel_hist[pair]),
         .txh_dac_word       (dsp_dac_word[pair]),

@@ -28,6 +28,15 @@ module bgt_dfe_tb;
   localparam int SET_RANDOM = 2;
   localparam int SET_RUNS = 3;
 
+  // Adaptation styles
+  localparam int LMS_OFF = 0;
+  localparam int LMS_ON = 1;
+  localparam int LMS_TOGGLE = 2;
+  localparam int LMS_RANDOM = 3;
+
+  // Largest distance of a converged used tap from the channel, in used LSBs
+  localparam int CONVERGE_LIMIT = 32;
+
   typedef struct {
     int level_style;
     int fixed_level;
@@ -37,6 +46,7 @@ module bgt_dfe_tb;
     int set_style;
     int run_length;
     bit isi;
+    bit fixed_channel;
   } stimulus_t;
 
   // DUT
@@ -53,23 +63,29 @@ module bgt_dfe_tb;
   slicer_error_t  [      LANES-1:0] dfe_lms_error;
   soft_symbol_t   [      LANES-1:0] dfe_lms_residual;
   logic           [      LANES-1:0] dfe_reg_sat;
+  logic                             reg_dfe_adapt_enable = 0;
+  step_t                            reg_dfe_adapt_step = '0;
+  logic           [      LANES-1:0] dfe_reg_clamp;
 
   bgt_dfe_slicer #(
       .TAPS(DFE_TAPS)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ffe_dfe_out       (ffe_dfe_out),
-      .ec_dfe_estimate   (ec_dfe_estimate),
-      .nx_dfe_estimate   (nx_dfe_estimate),
-      .reg_dfe_training  (reg_dfe_training),
-      .reg_dfe_coef_req  (reg_dfe_coef_req),
-      .dfe_reg_coef_rdata(dfe_reg_coef_rdata),
-      .dfe_dsk_soft      (dfe_dsk_soft),
-      .dfe_dsk_decision  (dfe_dsk_decision),
-      .dfe_lms_error     (dfe_lms_error),
-      .dfe_lms_residual  (dfe_lms_residual),
-      .dfe_reg_sat       (dfe_reg_sat)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ffe_dfe_out         (ffe_dfe_out),
+      .ec_dfe_estimate     (ec_dfe_estimate),
+      .nx_dfe_estimate     (nx_dfe_estimate),
+      .reg_dfe_training    (reg_dfe_training),
+      .reg_dfe_coef_req    (reg_dfe_coef_req),
+      .dfe_reg_coef_rdata  (dfe_reg_coef_rdata),
+      .dfe_dsk_soft        (dfe_dsk_soft),
+      .dfe_dsk_decision    (dfe_dsk_decision),
+      .dfe_lms_error       (dfe_lms_error),
+      .dfe_lms_residual    (dfe_lms_residual),
+      .dfe_reg_sat         (dfe_reg_sat),
+      .reg_dfe_adapt_enable(reg_dfe_adapt_enable),
+      .reg_dfe_adapt_step  (reg_dfe_adapt_step),
+      .dfe_reg_clamp       (dfe_reg_clamp)
   );
 
   initial begin
@@ -84,6 +100,9 @@ module bgt_dfe_tb;
   int         last_request;
   coef_req_t  requests          [                $];
   stimulus_t  stimulus;
+  int         lms_style;
+  int         lms_step;
+  int         channel           [       DFE_TAPS+1];
 
   // Inputs of the current cycle
   int         ffe_in            [                2];
@@ -91,6 +110,8 @@ module bgt_dfe_tb;
   longint     next_in           [                2];
   bit         training_in;
   coef_req_t  request_in;
+  bit         adapt_enable_in;
+  int         adapt_step_in;
 
   // Outputs expected in the current cycle
   int         expected_soft     [                2];
@@ -98,6 +119,7 @@ module bgt_dfe_tb;
   int         expected_error    [                2];
   int         expected_residual [                2];
   bit         expected_sat      [                2];
+  bit         expected_clamp    [                2];
   int         expected_rdata;
 
   // Inputs of recent symbols, for error reports
@@ -106,6 +128,8 @@ module bgt_dfe_tb;
   longint     next_history      [bgt_dfe_ref::RING];
   bit         training_history  [bgt_dfe_ref::RING];
   int         tap_history       [       DFE_TAPS+1];
+  bit         enable_history    [bgt_dfe_ref::RING];
+  int         step_history      [bgt_dfe_ref::RING];
 
   // Sent levels, for interference that the loaded taps cancel
   int         sent_level        [bgt_dfe_ref::RING];
@@ -116,6 +140,13 @@ module bgt_dfe_tb;
   int         tie_count;
   int         load_count;
   int         read_count;
+  int         update_count;
+  int         clamp_count       [                2];
+  int         limit_count       [                2];
+  int         meet_count;
+  int         toggle_count;
+  bit         last_enable;
+  int         steps_seen;
 
   // Results
   string      test_name;
@@ -151,6 +182,7 @@ module bgt_dfe_tb;
       expected_error[lane] = 0;
       expected_residual[lane] = 0;
       expected_sat[lane] = 0;
+      expected_clamp[lane] = 0;
     end
     expected_rdata = 0;
   endfunction
@@ -180,6 +212,15 @@ module bgt_dfe_tb;
     tie_count = 0;
     load_count = 0;
     read_count = 0;
+    update_count = 0;
+    clamp_count[0] = 0;
+    clamp_count[1] = 0;
+    limit_count[0] = 0;
+    limit_count[1] = 0;
+    meet_count = 0;
+    toggle_count = 0;
+    last_enable = 0;
+    steps_seen = 0;
   endfunction
 
   // A test fails when it did not reach what it was written for
@@ -195,6 +236,31 @@ module bgt_dfe_tb;
       if ((symbol_set == 0 || level % 2 == 0) && level_count[symbol_set][level] == 0) return 0;
     end
     return 1;
+  endfunction
+
+  // Serial LMS update of the pair whose errors are in registers, even symbol first
+  function automatic void adapt_pair(int n);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int symbol = 2 * n + lane;
+      expected_clamp[lane] = 0;
+      enable_history[reference.slot(symbol)] = adapt_enable_in;
+      step_history[reference.slot(symbol)] = adapt_step_in;
+      if (!adapt_enable_in || symbol < 0) continue;
+      for (int k = 1; k <= DFE_TAPS; k++) begin
+        bit hit;
+        longint delta = lms_delta(
+            ADAPT_DFE, reference.error_at(symbol), reference.decision_at(symbol - k), adapt_step_in
+        );
+        stored[k-1] = coef_update(COEF_UNIT_DFE, stored[k-1], delta, hit);
+        if (hit) limit_count[stored[k-1]>0]++;
+        expected_clamp[lane] |= hit;
+      end
+      update_count++;
+      clamp_count[lane] += int'(expected_clamp[lane]);
+    end
+    if (adapt_enable_in) steps_seen[adapt_step_in] = 1;
+    if (adapt_enable_in != last_enable) toggle_count++;
+    last_enable = adapt_enable_in;
   endfunction
 
   function automatic void model_cycle();
@@ -229,28 +295,32 @@ module bgt_dfe_tb;
       end
     end
 
-    // Coefficient access at the end of C1
+    // Read before the update, load after it so that the load wins
     load_count += int'(request_in.load);
     read_count += int'(request_in.read);
     if (request_in.read) expected_rdata = stored[int'(request_in.tap)];
+    adapt_pair(cycle - 2);
+    if (request_in.load && adapt_enable_in) meet_count++;
     if (request_in.load) begin
       stored[int'(request_in.tap)] = coef_clamp(COEF_UNIT_DFE, longint'(request_in.data));
     end
   endfunction
 
-  // Comparison
-  function automatic void compare(string what, int lane, int expected, int seen);
+  // Comparison, age counts the cycles since the inputs of the symbol pair
+  function automatic void compare(string what, int lane, int expected, int seen, int age = 2);
     test_checks++;
     if (expected == seen) return;
     test_errors++;
     if (test_errors <= PRINT_LIMIT) begin
-      int symbol = 2 * (cycle - 2) + lane;
+      int symbol = 2 * (cycle - age) + lane;
       $display("  ERROR %s cycle %0d lane %0d symbol %0d: %s expected %0d, seen %0d", test_name,
                cycle, lane, symbol, what, expected, seen);
       if (rst_n && symbol >= 0) begin
         int index = reference.slot(symbol);
-        $display("        inputs f %0d, E %0d, N %0d, training %0d, taps %p", ffe_history[index],
-                 echo_history[index], next_history[index], training_history[index], tap_history);
+        $display(
+            "        inputs f %0d, E %0d, N %0d, training %0d, LMS enable %0d step %0d, taps %p",
+            ffe_history[index], echo_history[index], next_history[index], training_history[index],
+            enable_history[index], step_history[index], tap_history);
       end
     end
   endfunction
@@ -264,6 +334,8 @@ module bgt_dfe_tb;
       compare("dfe_lms_residual", lane, rst_n ? expected_residual[lane] : 0,
               int'(dfe_lms_residual[lane]));
       compare("dfe_reg_sat", lane, rst_n ? int'(expected_sat[lane]) : 0, int'(dfe_reg_sat[lane]));
+      compare("dfe_reg_clamp", lane, rst_n ? int'(expected_clamp[lane]) : 0,
+              int'(dfe_reg_clamp[lane]), 3);
     end
     compare("dfe_reg_coef_rdata", 0, rst_n ? expected_rdata : 0, int'(signed'(dfe_reg_coef_rdata)));
   endfunction
@@ -274,11 +346,12 @@ module bgt_dfe_tb;
     return random_range(-2, 2);
   endfunction
 
-  // Trailing interference of the sent levels through the stored taps
+  // Trailing interference of the sent levels through the channel or the stored taps
   function automatic int interference(int symbol);
     int     taps    [DFE_TAPS+1];
     longint sum = 0;
-    used_taps(taps);
+    if (stimulus.fixed_channel) taps = channel;
+    else used_taps(taps);
     for (int k = 1; k <= DFE_TAPS; k++) begin
       if (symbol - k >= 0) sum += longint'(taps[k]) * sent_level[reference.slot(symbol-k)];
     end
@@ -293,6 +366,21 @@ module bgt_dfe_tb;
       SET_TRAINING: training_in = 1;
       SET_RANDOM:   training_in = $urandom_range(1, 0) == 1;
       default:      training_in = ((cycle / stimulus.run_length) % 2) == 1;
+    endcase
+
+    // A disabled unit gets random steps, which it must ignore
+    adapt_step_in = $urandom_range(31, 0);
+    case (lms_style)
+      LMS_OFF: adapt_enable_in = 0;
+      LMS_ON: begin
+        adapt_enable_in = 1;
+        adapt_step_in   = lms_step;
+      end
+      LMS_TOGGLE: begin
+        if ($urandom_range(3, 0) == 0) adapt_enable_in = !adapt_enable_in;
+        adapt_step_in = lms_step;
+      end
+      default: adapt_enable_in = $urandom_range(1, 0) == 1;
     endcase
 
     for (int lane = 0; lane < LANES; lane++) begin
@@ -354,6 +442,8 @@ module bgt_dfe_tb;
     end
     reg_dfe_training = training_in;
     reg_dfe_coef_req = request_in;
+    reg_dfe_adapt_enable = adapt_enable_in;
+    reg_dfe_adapt_step = step_t'(adapt_step_in);
 
     @(negedge clk);
     check_outputs();
@@ -425,6 +515,30 @@ module bgt_dfe_tb;
     stimulus.set_style = set_style;
     stimulus.run_length = 50;
     stimulus.isi = 1;
+    stimulus.fixed_channel = 0;
+  endfunction
+
+  function automatic void set_adaptation(int style, int step = 0);
+    lms_style = style;
+    lms_step  = step;
+  endfunction
+
+  // Random channel taps within magnitude, in used LSBs
+  function automatic void make_channel(int magnitude);
+    channel[0] = 0;
+    for (int k = 1; k <= DFE_TAPS; k++) channel[k] = random_tap(magnitude);
+    stimulus.fixed_channel = 1;
+  endfunction
+
+  function automatic int channel_distance();
+    int taps[DFE_TAPS+1];
+    int distance = 0;
+    used_taps(taps);
+    for (int k = 1; k <= DFE_TAPS; k++) begin
+      int difference = taps[k] > channel[k] ? taps[k] - channel[k] : channel[k] - taps[k];
+      if (difference > distance) distance = difference;
+    end
+    return distance;
   endfunction
 
   // Test framing
@@ -436,6 +550,7 @@ module bgt_dfe_tb;
     clear_coverage();
     $display("test %s: seed %0d", name, seed);
     set_stimulus(LEVEL_RANDOM, 64, 12, SET_PAM5);
+    set_adaptation(LMS_OFF);
     apply_reset(2);
   endtask
 
@@ -445,6 +560,12 @@ module bgt_dfe_tb;
         level_count[0][0], level_count[0][1], level_count[0][2], level_count[0][3],
         level_count[0][4], level_count[1][0], level_count[1][2], level_count[1][4], rail_count[0],
         rail_count[1], tie_count, load_count, read_count);
+    if (update_count > 0) begin
+      $display(
+          "  LMS updates %0d, clamps %0d even %0d odd, clamped at the low limit %0d, high %0d, loads meeting an update %0d, enable toggles %0d, steps used %0d",
+          update_count, clamp_count[0], clamp_count[1], limit_count[0], limit_count[1], meet_count,
+          toggle_count, $countones(steps_seen));
+    end
     if (test_errors == 0 && test_checks > 0) begin
       tests_passed++;
       $display("PASS  %s (%0d checks)", test_name, test_checks);
@@ -617,10 +738,126 @@ module bgt_dfe_tb;
     end_test();
   endtask
 
+  // LMS from zero taps on a fixed channel, in each symbol set, with falling steps
+  task automatic test_adapt_converge();
+    begin_test("adapt_converge", 20);
+    for (int symbol_set = SET_PAM5; symbol_set <= SET_TRAINING; symbol_set++) begin
+      for (int tap = 0; tap < DFE_TAPS; tap++) queue_load(tap, 0);
+      drain_requests();
+      set_stimulus(LEVEL_RANDOM, 40, 12, symbol_set);
+      make_channel(TAP_MAX / 2048);
+      set_adaptation(LMS_ON, 6);
+      run_cycles(500);
+      set_adaptation(LMS_ON, 9);
+      run_cycles(1000);
+      set_adaptation(LMS_ON, 11);
+      run_cycles(1000);
+      $display("  symbol set %0d: largest tap distance from the channel %0d used LSBs", symbol_set,
+               channel_distance());
+      require(channel_distance() <= CONVERGE_LIMIT, "taps converged to the channel");
+      read_all_taps();
+    end
+    end_test();
+  endtask
+
+  // Every step value with the unit adapting, reads of adapting taps
+  task automatic test_adapt_steps();
+    begin_test("adapt_steps", 21);
+    set_stimulus(LEVEL_RANDOM, 80, 12, SET_RANDOM);
+    make_channel(TAP_MAX / 1024);
+    for (int step = 0; step < 32; step++) begin
+      set_adaptation(LMS_ON, step);
+      for (int index = 0; index < 80; index++) begin
+        if (requests.size() == 0 && index % 8 == 0) queue_read($urandom_range(DFE_TAPS - 1, 0));
+        run_cycle();
+      end
+      if (step < 6) begin
+        for (int tap = 0; tap < DFE_TAPS; tap++) queue_load(tap, 0);
+      end
+    end
+    drain_requests();
+    read_all_taps();
+    require(steps_seen == '1, "every step value");
+    require(clamp_count[0] > 0 && clamp_count[1] > 0, "clamps on both lanes");
+    end_test();
+  endtask
+
+  // Large errors with small steps drive the taps into both limits
+  task automatic test_adapt_clamps();
+    begin_test("adapt_clamps", 22);
+    for (int step = 0; step <= 2; step++) begin
+      set_adaptation(LMS_ON, step);
+      set_stimulus(LEVEL_FULL, 0, 0, SET_RANDOM);
+      run_cycles(400);
+      set_stimulus(LEVEL_RAIL, 0, 0, SET_PAM5);
+      stimulus.rail_sign = 1;
+      run_cycles(100);
+      stimulus.rail_sign = -1;
+      run_cycles(100);
+      set_stimulus(LEVEL_THRESHOLD, 0, 0, SET_RANDOM);
+      run_cycles(200);
+      read_all_taps();
+    end
+    require(limit_count[0] > 100 && limit_count[1] > 100, "clamps at both limits");
+    require(clamp_count[0] > 100 && clamp_count[1] > 100, "clamps on both lanes");
+    end_test();
+  endtask
+
+  // Loads at every allowed cycle while every tap adapts, limits and words that clamp included
+  task automatic test_adapt_loads();
+    int words[6] = '{0, TAP_MAX, -TAP_MAX, 'h7F_FFFF, 'h80_0000, TAP_MAX / 4};
+    begin_test("adapt_loads", 23);
+    set_stimulus(LEVEL_RANDOM, 60, 12, SET_RUNS);
+    stimulus.run_length = 300;
+    make_channel(TAP_MAX / 1024);
+    for (int index = 0; index < 3000; index++) begin
+      if (index % 500 == 0) set_adaptation(LMS_ON, $urandom_range(12, 0));
+      if (requests.size() == 0) begin
+        int tap = $urandom_range(DFE_TAPS - 1, 0);
+        if ($urandom_range(3, 0) == 0) queue_read(tap);
+        else if ($urandom_range(1, 0) == 0) queue_load(tap, words[$urandom_range(5, 0)]);
+        else queue_load(tap, random_tap(TAP_MAX));
+      end
+      run_cycle();
+    end
+    drain_requests();
+    read_all_taps();
+    require(meet_count > 500, "loads meeting an update");
+    require(limit_count[0] > 0 && limit_count[1] > 0, "clamps at both limits");
+    end_test();
+  endtask
+
+  // Enable toggled in traffic, random steps, loads, set switching and reset while adapting
+  task automatic test_adapt_toggle();
+    begin_test("adapt_toggle", 24);
+    for (int round = 0; round < 4; round++) begin
+      set_stimulus(LEVEL_RANDOM, 100, 12, SET_RANDOM);
+      make_channel(TAP_MAX / 1024);
+      set_adaptation(LMS_TOGGLE, 4 + round);
+      for (int index = 0; index < 600; index++) begin
+        if (requests.size() == 0 && $urandom_range(4, 0) == 0) begin
+          int tap = $urandom_range(DFE_TAPS - 1, 0);
+          if ($urandom_range(2, 0) == 0) queue_read(tap);
+          else queue_load(tap, random_tap(TAP_MAX / 8));
+        end
+        run_cycle();
+      end
+      set_adaptation(LMS_RANDOM);
+      set_stimulus(LEVEL_FULL, 0, 0, SET_RANDOM);
+      run_cycles(300);
+      apply_reset(round % 3);
+      read_all_taps();
+    end
+    require(toggle_count > 400, "enable toggled in traffic");
+    require(steps_seen == '1, "every step value");
+    end_test();
+  endtask
+
   initial begin
     $display("bgt_dfe_tb: start");
     reset_reference();
     set_stimulus(LEVEL_RANDOM, 64, 12, SET_PAM5);
+    set_adaptation(LMS_OFF);
 
     // Power-up reset with random initial state
     test_name   = "power_up";
@@ -643,6 +880,11 @@ module bgt_dfe_tb;
     test_thresholds();
     test_loads_in_traffic();
     test_reset_in_traffic();
+    test_adapt_converge();
+    test_adapt_steps();
+    test_adapt_clamps();
+    test_adapt_loads();
+    test_adapt_toggle();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;

@@ -1,0 +1,155 @@
+// DFE tap LMS
+
+module bgt_dfe_lms
+  import bgt_pkg::*;
+#(
+    parameter int TAPS = DFE_TAPS
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      reg_lms_enable,
+    input  step_t                                     reg_lms_step,
+    input  slicer_error_t [LANES-1:0]                 dfe_lms_error_s2,
+    input  pam_code_t     [   TAPS:0]                 dfe_lms_history_s2,
+    input  logic          [ TAPS-1:0][DFE_COEF_W-1:0] bank_lms_coef_stored,
+    output logic          [ TAPS-1:0]                 lms_bank_coef_update,
+    output logic          [ TAPS-1:0][DFE_COEF_W-1:0] lms_bank_coef_value,
+    output logic          [LANES-1:0]                 lms_reg_clamp
+);
+
+  localparam int EVEN = 0;
+  localparam int ODD = 1;
+  localparam int CODE_STEPS = 2 * CODE_MAX;
+
+  // Error scale B of the DFE update
+  localparam int ERROR_SHIFT = 10;
+  localparam int PRODUCT_W = ERR_W + 2;
+  localparam int DELTA_W = PRODUCT_W + ERROR_SHIFT;
+  localparam int DOUBLED_W = DELTA_W + 1;
+  localparam int UPDATE_W = DELTA_W + 2;
+
+  localparam logic signed [UPDATE_W-1:0] UPDATE_MAX = UPDATE_W'(DFE_COEF_MAX);
+  localparam logic signed [UPDATE_W-1:0] UPDATE_MIN = -UPDATE_MAX;
+
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic signed [UPDATE_W-1:0] update_t;
+
+  if (LANES != 2) begin : g_lane_check
+    $error("bgt_dfe_lms updates two symbols per cycle, not %0d", LANES);
+  end
+
+  if (DFE_COEF_W > DELTA_W) begin : g_width_check
+    $error("bgt_dfe_lms needs a step of at least %0d bits", DFE_COEF_W);
+  end
+
+  delta_t [LANES-1:0][CODE_STEPS-1:0] error_delta_s2;
+  logic [LANES-1:0][TAPS-1:0] tap_clamp_s2;
+  logic [LANES-1:0] symbol_clamp_s2;
+
+  // Scale the error by a nonzero code and round it by the step shift
+  function automatic delta_t scale_error(slicer_error_t error, pam_code_t code, step_t shift);
+    logic signed [PRODUCT_W-1:0] product;
+    logic signed [DOUBLED_W-1:0] doubled;
+    case (code)
+      3'sd1:   product = PRODUCT_W'(error);
+      3'sd2:   product = PRODUCT_W'(error) <<< 1;
+      -3'sd1:  product = -PRODUCT_W'(error);
+      default: product = -(PRODUCT_W'(error) <<< 1);
+    endcase
+
+    // Round half up as (floor(2v / 2**u) + 1) / 2, one shifter and one increment. With u = 0
+    // this returns v.
+    doubled = (DOUBLED_W'(product) <<< (ERROR_SHIFT + 1)) >>> shift;
+    doubled = doubled + DOUBLED_W'(1);
+    return DELTA_W'(doubled >>> 1);
+  endfunction
+
+  // Pick the step of a regressor code
+  function automatic delta_t select_delta(pam_code_t code, delta_t [CODE_STEPS-1:0] delta);
+    case (code)
+      -3'sd2:  return delta[0];
+      -3'sd1:  return delta[1];
+      3'sd1:   return delta[2];
+      3'sd2:   return delta[3];
+      default: return '0;
+    endcase
+  endfunction
+
+  // Test and apply the tap range
+  function automatic logic out_of_range(update_t value);
+    return value > UPDATE_MAX || value < UPDATE_MIN;
+  endfunction
+
+  function automatic logic [DFE_COEF_W-1:0] clamp_update(update_t value);
+    if (value > UPDATE_MAX) begin
+      return DFE_COEF_MAX;
+    end else if (value < UPDATE_MIN) begin
+      return -DFE_COEF_MAX;
+    end
+    return value[DFE_COEF_W-1:0];
+  endfunction
+
+  // Compute the four steps of each symbol
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      error_delta_s2[l][0] = scale_error(dfe_lms_error_s2[l], -3'sd2, reg_lms_step);
+      error_delta_s2[l][1] = scale_error(dfe_lms_error_s2[l], -3'sd1, reg_lms_step);
+      error_delta_s2[l][2] = scale_error(dfe_lms_error_s2[l], 3'sd1, reg_lms_step);
+      error_delta_s2[l][3] = scale_error(dfe_lms_error_s2[l], 3'sd2, reg_lms_step);
+    end
+  end
+
+  // Update each tap, even symbol first. Tap d[k+1] takes a[2n-1-k] for the even symbol and
+  // a[2n-k] for the odd one.
+  for (genvar k = 0; k < TAPS; k++) begin : g_tap
+    update_t coef_s2;
+    delta_t  even_delta_s2;
+    delta_t  odd_delta_s2;
+    update_t even_sum_s2;
+    update_t odd_from_coef_s2;
+    update_t odd_from_max_s2;
+    update_t odd_from_min_s2;
+    update_t odd_sum_s2;
+
+    assign coef_s2 = UPDATE_W'($signed(bank_lms_coef_stored[k]));
+    assign even_delta_s2 = select_delta(dfe_lms_history_s2[k+1], error_delta_s2[EVEN]);
+    assign odd_delta_s2 = select_delta(dfe_lms_history_s2[k], error_delta_s2[ODD]);
+
+    // Form the odd sum from the tap and from both limits at once, and let the even clamp only
+    // select among them. This keeps one adder and one clamp in the cycle instead of two each.
+    assign even_sum_s2 = coef_s2 + UPDATE_W'(even_delta_s2);
+    assign odd_from_coef_s2 = coef_s2 + UPDATE_W'(even_delta_s2) + UPDATE_W'(odd_delta_s2);
+    assign odd_from_max_s2 = UPDATE_MAX + UPDATE_W'(odd_delta_s2);
+    assign odd_from_min_s2 = UPDATE_MIN + UPDATE_W'(odd_delta_s2);
+
+    always_comb begin
+      if (even_sum_s2 > UPDATE_MAX) begin
+        odd_sum_s2 = odd_from_max_s2;
+      end else if (even_sum_s2 < UPDATE_MIN) begin
+        odd_sum_s2 = odd_from_min_s2;
+      end else begin
+        odd_sum_s2 = odd_from_coef_s2;
+      end
+    end
+
+    assign tap_clamp_s2[EVEN][k] = out_of_range(even_sum_s2);
+    assign tap_clamp_s2[ODD][k] = out_of_range(odd_sum_s2);
+
+    assign lms_bank_coef_update[k] = reg_lms_enable;
+    assign lms_bank_coef_value[k] = clamp_update(odd_sum_s2);
+  end
+
+  // Flag the symbols that clamped a tap
+  for (genvar l = 0; l < LANES; l++) begin : g_clamp
+    assign symbol_clamp_s2[l] = reg_lms_enable && (|tap_clamp_s2[l]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lms_reg_clamp <= '0;
+    end else begin
+      lms_reg_clamp <= symbol_clamp_s2;
+    end
+  end
+
+endmodule
