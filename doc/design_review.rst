@@ -1,9 +1,9 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the
-customer's requirements and the plan. They worked concrete cases through it and
-reported the faults they could show. A second reading of the plan added five
+The architecture was reviewed before design work against the customer's
+requirements and the plan alone. Concrete cases were worked through it, and
+only the faults that a case could show were reported. A second reading of the plan added five
 more cases. The table keeps each failing case, its severity, the fix now in the
 specification, and the test or run that covers it. Where the covering test
 belongs to a part that is not built yet, the entry says so; those tests are in
