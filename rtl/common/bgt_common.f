@@ -1,2 +1,3 @@
 bgt_pkg.sv
 bgt_reset_sync.sv
+bgt_lms_delta.sv

@@ -25,7 +25,6 @@ module bgt_dfe_lms
   localparam int ERROR_SHIFT = 10;
   localparam int PRODUCT_W = ERR_W + 2;
   localparam int DELTA_W = PRODUCT_W + ERROR_SHIFT;
-  localparam int DOUBLED_W = DELTA_W + 1;
   localparam int UPDATE_W = DELTA_W + 2;
 
   localparam logic signed [UPDATE_W-1:0] UPDATE_MAX = UPDATE_W'(DFE_COEF_MAX);
@@ -45,24 +44,6 @@ module bgt_dfe_lms
   delta_t [LANES-1:0][CODE_STEPS-1:0] error_delta_s2;
   logic [LANES-1:0][TAPS-1:0] tap_clamp_s2;
   logic [LANES-1:0] symbol_clamp_s2;
-
-  // Scale the error by a nonzero code and round it by the step shift
-  function automatic delta_t scale_error(slicer_error_t error, pam_code_t code, step_t shift);
-    logic signed [PRODUCT_W-1:0] product;
-    logic signed [DOUBLED_W-1:0] doubled;
-    case (code)
-      3'sd1:   product = PRODUCT_W'(error);
-      3'sd2:   product = PRODUCT_W'(error) <<< 1;
-      -3'sd1:  product = -PRODUCT_W'(error);
-      default: product = -(PRODUCT_W'(error) <<< 1);
-    endcase
-
-    // Round half up as (floor(2v / 2**u) + 1) / 2, one shifter and one increment. With u = 0
-    // this returns v.
-    doubled = (DOUBLED_W'(product) <<< (ERROR_SHIFT + 1)) >>> shift;
-    doubled = doubled + DOUBLED_W'(1);
-    return DELTA_W'(doubled >>> 1);
-  endfunction
 
   // Pick the step of a regressor code
   function automatic delta_t select_delta(pam_code_t code, delta_t [CODE_STEPS-1:0] delta);
@@ -90,14 +71,13 @@ module bgt_dfe_lms
   endfunction
 
   // Compute the four steps of each symbol
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      error_delta_s2[l][0] = scale_error(dfe_lms_error_s2[l], -3'sd2, reg_lms_step);
-      error_delta_s2[l][1] = scale_error(dfe_lms_error_s2[l], -3'sd1, reg_lms_step);
-      error_delta_s2[l][2] = scale_error(dfe_lms_error_s2[l], 3'sd1, reg_lms_step);
-      error_delta_s2[l][3] = scale_error(dfe_lms_error_s2[l], 3'sd2, reg_lms_step);
-    end
-  end
+  bgt_lms_delta #(
+      .ERROR_SHIFT(ERROR_SHIFT)
+  ) u_delta (
+      .err_lms_error(dfe_lms_error_s2),
+      .reg_lms_step (reg_lms_step),
+      .lms_tap_delta(error_delta_s2)
+  );
 
   // Update each tap, even symbol first. Tap d[k+1] takes a[2n-1-k] for the even symbol and
   // a[2n-k] for the odd one.

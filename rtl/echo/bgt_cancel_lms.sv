@@ -34,7 +34,6 @@ module bgt_cancel_lms
   localparam int ERROR_SHIFT = 10;
   localparam int PRODUCT_W = ERR_W + 2;
   localparam int DELTA_W = PRODUCT_W + ERROR_SHIFT;
-  localparam int DOUBLED_W = DELTA_W + 1;
   localparam int UPDATE_W = CANCEL_COEF_W + 1;
 
   // In cycle q = n + LMS_UPDATE_CYCLE entry h[j] holds t[2q-1-j]. Tap k of symbol
@@ -65,24 +64,6 @@ module bgt_cancel_lms
   logic   [LANES-1:0]                 lms_lane_clamp;
   logic   [LANES-1:0]                 lms_clamp_s1;
 
-  // Scale the error by a nonzero code and round it by the step shift
-  function automatic delta_t scale_error(slicer_error_t error, pam_code_t code, step_t shift);
-    logic signed [PRODUCT_W-1:0] product;
-    logic signed [DOUBLED_W-1:0] doubled;
-    case (code)
-      3'sd1:   product = PRODUCT_W'(error);
-      3'sd2:   product = PRODUCT_W'(error) <<< 1;
-      -3'sd1:  product = -PRODUCT_W'(error);
-      default: product = -(PRODUCT_W'(error) <<< 1);
-    endcase
-
-    // Round half up as (floor(2v / 2**u) + 1) / 2, which takes one shifter and
-    // one increment. With u = 0 it returns v.
-    doubled = (DOUBLED_W'(product) <<< (ERROR_SHIFT + 1)) >>> shift;
-    doubled = doubled + DOUBLED_W'(1);
-    return DELTA_W'(doubled >>> 1);
-  endfunction
-
   // Pick the step of a regressor code
   function automatic delta_t select_delta(pam_code_t code, delta_t [CODE_STEPS-1:0] delta);
     case (code)
@@ -104,14 +85,13 @@ module bgt_cancel_lms
   end
 
   // Compute the four steps of each symbol
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      pair_lms_delta[lane][0] = scale_error(pair_lms_error[lane], -3'sd2, reg_lms_step);
-      pair_lms_delta[lane][1] = scale_error(pair_lms_error[lane], -3'sd1, reg_lms_step);
-      pair_lms_delta[lane][2] = scale_error(pair_lms_error[lane], 3'sd1, reg_lms_step);
-      pair_lms_delta[lane][3] = scale_error(pair_lms_error[lane], 3'sd2, reg_lms_step);
-    end
-  end
+  bgt_lms_delta #(
+      .ERROR_SHIFT(ERROR_SHIFT)
+  ) u_delta (
+      .err_lms_error(pair_lms_error),
+      .reg_lms_step (reg_lms_step),
+      .lms_tap_delta(pair_lms_delta)
+  );
 
   for (genvar filter = 0; filter < FILTERS; filter++) begin : g_filter
     for (genvar group = 0; group < GROUPS; group++) begin : g_group

@@ -122,5 +122,5 @@ are not measured yet.
 | Registers cover configuration, coefficient access, status and three counters only | MSE readout, slip, clamp, overload, maxwait and retrain counters come with the units that produce them |
 | Start-up, convergence, SER and steady-state SNR targets are not measured | they need adaptation |
 | Coverage, formal and mutation targets are not in CI yet | they start once every unit runs at the top level |
-| The symbol-select product, the coefficient clamp, the coefficient rounding and the LMS step computation are written out in each unit, and the FFE and DFE coefficient banks are two modules of the same form | found in review; one shared helper each would serve, and the behaviour is checked in every unit |
+| The symbol-select product, the coefficient clamp, the coefficient rounding and the FFE's LMS step are written out in each unit (the echo, NEXT and DFE step values share `bgt_lms_delta`), and the FFE and DFE coefficient banks are two modules of the same form | found in review; one shared helper each would serve, and the behaviour is checked in every unit |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
