@@ -49,7 +49,10 @@ lint_top_agc := bgt_agc
 # Synthesis
 SYN_WORK := $(BUILD_ABS)/syn
 SYN_CONFIG := $(abspath syn/config.mk)
-SYN_RESULTS := $(SYN_WORK)/results/ihp-sg13g2/$(TOP)/base
+SYN_BLOCKS := bgt_top bgt_pair bgt_echo_canceller bgt_next_canceller bgt_ffe bgt_dfe_slicer
+SYN_JOBS ?= 6
+syn_netlist = $(SYN_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
+SYN_NETLISTS = $(foreach block,$(SYN_BLOCKS),$(call syn_netlist,$(block)))
 SYN_SLOW_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
 .PHONY: all lint elab test mutants mutants_unit synth clean
@@ -142,13 +145,23 @@ synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: no flow Makefile in $(FLOW_HOME)"; exit 1; }
 	@command -v $(STA) > /dev/null || { echo "synth: $(STA) not on PATH"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	@echo "synth: OpenROAD flow synthesis in $(SYN_WORK)"
-	cd $(SYN_WORK) && env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp \
-	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) synth
-	@echo "synth: slow-corner timing of $(SYN_RESULTS)/1_2_yosys.v"
-	cd $(SYN_WORK) && BGT_NETLIST=$(SYN_RESULTS)/1_2_yosys.v BGT_SDC=$(abspath syn/constraint.sdc) \
+	@echo "synth: mapping $(SYN_BLOCKS) in $(SYN_WORK), $(SYN_JOBS) at a time"
+	@$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix $(SYN_WORK)/,$(addsuffix .done,$(SYN_BLOCKS)))
+	@echo "synth: slow-corner timing of the joined netlists"
+	cd $(SYN_WORK) && BGT_NETLISTS="$(SYN_NETLISTS)" BGT_SDC=$(abspath syn/constraint.sdc) \
 	  BGT_LIBERTY=$(SYN_SLOW_LIB) BGT_TOP=$(TOP) BGT_TIMING_REPORT=$(SYN_WORK)/timing_slow.rpt \
 	  $(STA) -no_init -no_splash -exit $(abspath syn/bgt_timing.tcl)
+
+# Map one synthesis block with the OpenROAD flow
+$(SYN_WORK)/%.done: $(shell find rtl syn -type f)
+	@mkdir -p $(SYN_WORK)/$*
+	@echo "synth: $* started, log $(SYN_WORK)/$*.log"
+	@cd $(SYN_WORK)/$* && env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp BGT_BLOCK=$* \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) synth > $(SYN_WORK)/$*.log 2>&1 \
+	  || { echo "synth: $* failed"; tail -20 $(SYN_WORK)/$*.log; exit 1; }
+	@test -s $(call syn_netlist,$*) || { echo "synth: $* wrote no netlist"; exit 1; }
+	@echo "synth: $* done"
+	@touch $@
 
 clean:
 	rm -rf $(BUILD_ABS)

@@ -1,20 +1,23 @@
 # Slow-corner timing after synthesis
 
-set netlist $::env(BGT_NETLIST)
+set netlists $::env(BGT_NETLISTS)
 set sdc $::env(BGT_SDC)
 set liberty $::env(BGT_LIBERTY)
 set top $::env(BGT_TOP)
 set report_file $::env(BGT_TIMING_REPORT)
 
 # Load the netlist and constraints
-foreach input_file [list $netlist $sdc $liberty] {
+foreach input_file [concat $netlists [list $sdc $liberty]] {
   if {![file exists $input_file]} {
     puts "timing: missing $input_file"
     exit 1
   }
 }
 read_liberty $liberty
-read_verilog $netlist
+foreach netlist $netlists {
+  puts "timing: reading $netlist"
+  read_verilog $netlist
+}
 link_design $top
 read_sdc $sdc
 

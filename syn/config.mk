@@ -2,9 +2,18 @@
 
 BGT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-export DESIGN_NAME = bgt_top
-export DESIGN_NICKNAME = bgt_top
+# Synthesis block
+# make synth maps the design as six blocks in parallel and times them
+# together. BGT_BLOCK names the module mapped by this run, and the blocks
+# below it are left as black boxes.
+BGT_BLOCK ?= bgt_top
+bgt_blackboxes_bgt_top := bgt_pair
+bgt_blackboxes_bgt_pair := bgt_echo_canceller bgt_next_canceller bgt_ffe bgt_dfe_slicer
+
+export DESIGN_NAME = $(BGT_BLOCK)
+export DESIGN_NICKNAME = $(BGT_BLOCK)
 export PLATFORM = ihp-sg13g2
+export SYNTH_BLACKBOXES = $(bgt_blackboxes_$(BGT_BLOCK))
 
 # Expand the top file list
 # slang resolves the nested -F lists and prints every source relative to the
@@ -15,7 +24,15 @@ ifeq ($(strip $(VERILOG_FILES)),)
   $(error rtl/top/bgt_top.f could not be expanded)
 endif
 
-export SDC_FILE = $(BGT_ROOT)/syn/constraint.sdc
+# Constraints
+# Only the top block is mapped against the port constraints. The others
+# need the clock period alone, and the whole design is timed after the
+# blocks are joined.
+ifeq ($(BGT_BLOCK),bgt_top)
+  export SDC_FILE = $(BGT_ROOT)/syn/constraint.sdc
+else
+  export SDC_FILE = $(BGT_ROOT)/syn/block.sdc
+endif
 
 # Synthesis
 # Skip ABC in the generic synthesis pass, because it turns the wide adders

@@ -2,9 +2,7 @@
 
 module bgt_pair
   import bgt_pkg::*;
-#(
-    parameter int PAIR = 0
-) (
+(
     input  logic                                                 clk,
     input  logic                                                 rst_n,
     input  adc_sample_t   [        LANES-1:0]                    adc_ffe_sample,
@@ -14,6 +12,7 @@ module bgt_pair
     input  pair_config_t                                         reg_pair_config,
     input  logic                                                 top_dfe_training,
     input  coef_req_t                                            reg_pair_coef_req,
+    input  logic                                                 reg_pair_coef_select,
     input  coef_init_t                                           reg_pair_coef_init,
     input  adapt_ctrl_t                                          seq_pair_adapt_ctrl,
     input  logic          [  ADAPT_UNITS-1:0]                    seq_pair_reinit,
@@ -30,7 +29,6 @@ module bgt_pair
     output logic          [   COEF_SLOTS-1:0][  COEF_DATA_W-1:0] pair_reg_coef_rdata
 );
 
-  logic                       reg_pair_match;
   coef_req_t                  reg_ec_coef_req;
   coef_req_t                  reg_nx_coef_req;
   coef_req_t                  reg_ffe_coef_req;
@@ -53,31 +51,29 @@ module bgt_pair
   logic           [LANES-1:0] dfe_reg_clamp;
 
   // Pass on only the requests for this pair and unit
-  assign reg_pair_match = (reg_pair_coef_req.pair == PAIR_IDX_W'(PAIR));
-
   always_comb begin
     reg_ec_coef_req = reg_pair_coef_req;
-    reg_ec_coef_req.read  = reg_pair_coef_req.read && reg_pair_match &&
+    reg_ec_coef_req.read  = reg_pair_coef_req.read && reg_pair_coef_select &&
         (reg_pair_coef_req.unit == COEF_UNIT_ECHO);
-    reg_ec_coef_req.load  = reg_pair_coef_req.load && reg_pair_match &&
+    reg_ec_coef_req.load  = reg_pair_coef_req.load && reg_pair_coef_select &&
         (reg_pair_coef_req.unit == COEF_UNIT_ECHO);
 
     reg_nx_coef_req = reg_pair_coef_req;
-    reg_nx_coef_req.read  = reg_pair_coef_req.read && reg_pair_match &&
+    reg_nx_coef_req.read  = reg_pair_coef_req.read && reg_pair_coef_select &&
         (reg_pair_coef_req.unit == COEF_UNIT_NEXT);
-    reg_nx_coef_req.load  = reg_pair_coef_req.load && reg_pair_match &&
+    reg_nx_coef_req.load  = reg_pair_coef_req.load && reg_pair_coef_select &&
         (reg_pair_coef_req.unit == COEF_UNIT_NEXT);
 
     reg_ffe_coef_req = reg_pair_coef_req;
-    reg_ffe_coef_req.read = reg_pair_coef_req.read && reg_pair_match &&
+    reg_ffe_coef_req.read = reg_pair_coef_req.read && reg_pair_coef_select &&
         ((reg_pair_coef_req.unit == COEF_UNIT_FFE) || (reg_pair_coef_req.unit == COEF_UNIT_GAIN));
-    reg_ffe_coef_req.load = reg_pair_coef_req.load && reg_pair_match &&
+    reg_ffe_coef_req.load = reg_pair_coef_req.load && reg_pair_coef_select &&
         ((reg_pair_coef_req.unit == COEF_UNIT_FFE) || (reg_pair_coef_req.unit == COEF_UNIT_GAIN));
 
     reg_dfe_coef_req = reg_pair_coef_req;
-    reg_dfe_coef_req.read = reg_pair_coef_req.read && reg_pair_match &&
+    reg_dfe_coef_req.read = reg_pair_coef_req.read && reg_pair_coef_select &&
         (reg_pair_coef_req.unit == COEF_UNIT_DFE);
-    reg_dfe_coef_req.load = reg_pair_coef_req.load && reg_pair_match &&
+    reg_dfe_coef_req.load = reg_pair_coef_req.load && reg_pair_coef_select &&
         (reg_pair_coef_req.unit == COEF_UNIT_DFE);
   end
 

@@ -40,6 +40,7 @@ module bgt_top
   port_config_t reg_top_port_config;
   pair_config_t [NUM_PAIRS-1:0] reg_pair_config;
   coef_req_t reg_pair_coef_req;
+  logic [NUM_PAIRS-1:0] reg_pair_coef_select;
   coef_init_t reg_pair_coef_init;
   seq_config_t reg_seq_config;
   sched_step_t [SCHED_STEPS-1:0] reg_seq_sched;
@@ -244,32 +245,36 @@ module bgt_top
 
   // Build the four receive pairs
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
-    bgt_pair #(
-        .PAIR(pair)
-    ) u_pair (
-        .clk                (clk),
-        .rst_n              (rst_sync_n),
-        .adc_ffe_sample     (adc_dsp_sample[pair]),
-        .pcs_txh_code       (pcs_dsp_tx_code[pair]),
-        .reg_txh_shaper_main(reg_top_port_config.shaper_main),
-        .reg_txh_shaper_post(reg_top_port_config.shaper_post),
-        .reg_pair_config    (reg_pair_config[pair]),
-        .top_dfe_training   (top_dfe_training),
-        .reg_pair_coef_req  (reg_pair_coef_req),
-        .reg_pair_coef_init (reg_pair_coef_init),
-        .seq_pair_adapt_ctrl(seq_pair_adapt_ctrl[pair]),
-        .seq_pair_reinit    (seq_pair_reinit),
-        .agc_pair_gain_step (top_pair_gain_step),
-        .txh_nx_hist        (txh_nx_hist[pair]),
-        .txh_cancel_hist    (txh_cancel_hist[pair]),
-        .txh_dac_word       (dsp_dac_word[pair]),
-        .dsk_pcs_soft       (dsp_dec_soft[pair]),
-        .dsk_pcs_decision   (dsp_dec_symbol[pair]),
-        .pair_seq_error     (pair_seq_error[pair]),
-        .pair_seq_residual  (pair_seq_residual[pair]),
-        .pair_seq_decision  (pair_seq_decision[pair]),
-        .pair_reg_events    (pair_reg_events[pair]),
-        .pair_reg_coef_rdata(pair_reg_coef_rdata[pair])
+    // Select the coefficient requests for this pair
+    // The pair index is decoded here, so that the four pairs are one module
+    // and synthesis maps it once.
+    assign reg_pair_coef_select[pair] = (reg_pair_coef_req.pair == PAIR_IDX_W'(pair));
+
+    bgt_pair u_pair (
+        .clk                 (clk),
+        .rst_n               (rst_sync_n),
+        .adc_ffe_sample      (adc_dsp_sample[pair]),
+        .pcs_txh_code        (pcs_dsp_tx_code[pair]),
+        .reg_txh_shaper_main (reg_top_port_config.shaper_main),
+        .reg_txh_shaper_post (reg_top_port_config.shaper_post),
+        .reg_pair_config     (reg_pair_config[pair]),
+        .top_dfe_training    (top_dfe_training),
+        .reg_pair_coef_req   (reg_pair_coef_req),
+        .reg_pair_coef_select(reg_pair_coef_select[pair]),
+        .reg_pair_coef_init  (reg_pair_coef_init),
+        .seq_pair_adapt_ctrl (seq_pair_adapt_ctrl[pair]),
+        .seq_pair_reinit     (seq_pair_reinit),
+        .agc_pair_gain_step  (top_pair_gain_step),
+        .txh_nx_hist         (txh_nx_hist[pair]),
+        .txh_cancel_hist     (txh_cancel_hist[pair]),
+        .txh_dac_word        (dsp_dac_word[pair]),
+        .dsk_pcs_soft        (dsp_dec_soft[pair]),
+        .dsk_pcs_decision    (dsp_dec_symbol[pair]),
+        .pair_seq_error      (pair_seq_error[pair]),
+        .pair_seq_residual   (pair_seq_residual[pair]),
+        .pair_seq_decision   (pair_seq_decision[pair]),
+        .pair_reg_events     (pair_reg_events[pair]),
+        .pair_reg_coef_rdata (pair_reg_coef_rdata[pair])
     );
   end
 
