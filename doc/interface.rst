@@ -391,6 +391,12 @@ state except the two cases in `Wait states`_.
      - RO
      - 0x0000_0000
      - [31:0] ``I``, sign-extended
+   * - 0x114
+     - TIMING_LIMIT
+     - RW
+     - 0x0000_1000
+     - [22:0] FREQ_LIMIT, the clamp of the timing-loop frequency ``I`` in
+       ``2**-16`` code per cycle
    * - 0x120
      - AGC_CTRL
      - RW

@@ -832,22 +832,44 @@ computed in cycle ``c``, with ``r`` the residual and ``a`` the decision::
 
     z_p[m] = r_p[m] * a_p[m-1] - r_p[m-1] * a_p[m]                       (s15)
     Z[c]   = sum(p in TIMING_PAIRS) (z_p[2n] + z_p[2n+1])                  (s18)
-    D[c]   = rshift(Z[c] * SCALE[set], 4) - TARGET[set]                   (s19)
+    Q[c]   = sum(p in TIMING_PAIRS) d_p[1]                                 (s18a)
+    D[c]   = rshift((2 * Z[c] - Q[c]) * SCALE[set], 5) - TARGET[set]      (s19)
 
-``SCALE`` is u5 (16 is 1.0) and ``TARGET`` s16, one of each per symbol set. The
-mean of ``z`` is ``(h[1] - h[-1]) * E[a**2]``, the first postcursor minus the first
-precursor, so with ``k`` pairs in TIMING_PAIRS the loop locks where their
-difference is ``16 * TARGET / (2 * k * SCALE * E[a**2])`` in units of 1/256
-level. A positive ``D`` means that the sampling is early.
+``d_p[1]`` is the used first DFE tap of pair ``p`` as it stands in cycle ``c``,
+that is, with every update written up to the end of cycle ``c - 1``. ``SCALE``
+is u5 (16 is 1.0) and ``TARGET`` s16, one of each per symbol set. The mean of
+``z`` is ``(h[1] - h[-1]) * E[a**2]`` in units of 1/256 level, with ``h[1]`` the
+first postcursor and ``h[-1]`` the first precursor of the residual in levels.
+Both symbol sets have ``E[a**2] = 2``, so the mean of ``2 * Z`` per pair is
+``2048 * (h[1] - h[-1])``, the difference in units of 1/2048 level, which is
+the unit of ``d``. Once the DFE has learned the first postcursor,
+``d[1] = 2048 * h[1]``, and the mean of ``2 * Z - Q`` is ``-2048 * h[-1]`` per
+pair. With TARGET 0 the loop therefore locks where the first precursor at the
+slicer input is zero, whatever share of the first postcursor the FFE leaves to
+the DFE. A nonzero
+TARGET moves the lock point to a first precursor of
+``-32 * TARGET / (k * SCALE)`` in units of 1/2048 level, with ``k`` pairs in
+TIMING_PAIRS. A positive ``D`` means that the sampling is early.
+
+Note that the detector alone, without ``Q``, has no stable lock point while
+the FFE adapts, because the FFE keeps the first precursor near zero and the
+sign of ``Z`` follows the first postcursor.
 
 The loop holds a phase ``PHI`` (u23, 16 fraction bits, in codes of 1/128 UI,
 modulo 128 codes) and a frequency ``I`` (s24, ``2**-16`` code per cycle). With
-the timing mode of cycle ``c``::
+the timing mode of cycle ``c``, and ``L`` the FREQ_LIMIT field of
+TIMING_LIMIT::
 
-    ACQUIRE, TRACK:  I'   = clamp(I + rnde(D, KI), -(2**23 - 1), 2**23 - 1)
+    ACQUIRE, TRACK:  I'   = clamp(I + rnde(D, KI), -L, L)
                      PHI' = (PHI + I + rnde(D * 256, KP)) mod 2**23
     COAST:           PHI' = (PHI + I) mod 2**23
     HOLD:            nothing changes
+
+The reset value of ``L`` is 4096, a sixteenth of a code per cycle. A clock
+offset of 150 ppm needs 0.0384 code per cycle, so the limit leaves room for the
+offset but keeps a bad start from winding the frequency past the one-code slew
+of the command. A lower ``L`` takes effect at the next update, which clamps
+``I`` into the new range.
 
 ``KP`` and ``KI`` are the acquire or the track gains of TIMING_GAIN. A clamp of
 ``I`` counts in CNT_FREQ_CLAMP. The leader always holds.
