@@ -400,6 +400,8 @@ module bgt_model_smoke;
     status_cases();
     maxwait_cases();
     timing_cases();
+    first_tap_cases();
+    freq_limit_cases();
     agc_cases();
     far_end_cases();
     scoreboard_cases();

@@ -300,8 +300,9 @@ task automatic timing_cases();
   expect_value("STATUS.PHASE_CMD read in cycle 20", 2, int'(read_at(
                slips, phases, events, 20, ADDR_STATUS) >> 16) & 'h7F);
 
-  // D = 32768 with KI 0: I clamps in cycle 255 and in every cycle after
+  // D = 32768 with KI 0 and the widest limit: I clamps in cycle 255 and in every cycle after
   clamped.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  clamped.set_register(0, ADDR_TIMING_LIMIT, 'h007F_FFFF);
   clamped.set_register(0, ADDR_TIMING_TARGET, 'h0000_8000);
   clamped.set_register(0, ADDR_TIMING_GAIN, 'h0005_9C1F);
   expect_value("CNT_FREQ_CLAMP read in cycle 256", 0, int'(read_at(
@@ -312,6 +313,119 @@ task automatic timing_cases();
                clamped, phases, events, 258, ADDR_TIMING_FREQ)));
   expect_value("STICKY.FREQ_CLAMP", 'h10, int'(read_at(clamped, phases, events, 258, ADDR_STICKY
                )) & 'h10);
+endtask
+
+// Acquire under software control with d[1] = 1000 on pair 0 and -300 on pair 2
+function automatic void load_first_taps(bgt_ref_model model, int timing_pairs);
+  model.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  model.set_register(0, ADDR_AVERAGE, (timing_pairs << 20) | 'h000F_088A);
+  model.load_coef(0, COEF_UNIT_DFE, 0, 0, 0, 1000 * 64);
+  model.load_coef(0, COEF_UNIT_DFE, 2, 0, 0, -300 * 64);
+endfunction
+
+// First DFE taps of the timing pairs in D, with zero residuals so that Z is 0
+task automatic first_tap_cases();
+  bgt_ref_model all_pairs = new();
+  bgt_ref_model one_pair = new();
+  bgt_ref_model no_pair = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: first DFE tap cases");
+  events = '{};
+  phases = '{phase_from(0, PHASE_IDLE)};
+
+  // Q = 700: D = -350, I -= 11 and PHI += I - 5600 until pair 0 is reloaded with 0 for cycle 3
+  load_first_taps(all_pairs, 'hF);
+  all_pairs.load_coef(3, COEF_UNIT_DFE, 0, 0, 0, 0);
+  expect_value("TIMING_FREQ with Q = 700, read in cycle 1", -11, int'(read_at(
+               all_pairs, phases, events, 1, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE with Q = 700, read in cycle 1", 8383008, int'(read_at(
+               all_pairs, phases, events, 1, ADDR_TIMING_PHASE)));
+  expect_value("TIMING_FREQ read in cycle 3", -33, int'(read_at(
+               all_pairs, phases, events, 3, ADDR_TIMING_FREQ)));
+
+  // Q = -300 from cycle 3: D = 150, I += 5 and PHI += I + 2400
+  expect_value("TIMING_FREQ after the reload, read in cycle 5", -23, int'(read_at(
+               all_pairs, phases, events, 5, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE after the reload, read in cycle 5", 8376514, int'(read_at(
+               all_pairs, phases, events, 5, ADDR_TIMING_PHASE)));
+
+  // Pair 2 alone in TIMING_PAIRS: Q = -300, the tap of pair 0 is ignored
+  load_first_taps(one_pair, 'h4);
+  expect_value("TIMING_FREQ with pair 2 alone, read in cycle 2", 10, int'(read_at(
+               one_pair, phases, events, 2, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE with pair 2 alone, read in cycle 2", 4805, int'(read_at(
+               one_pair, phases, events, 2, ADDR_TIMING_PHASE)));
+
+  // Pairs 1 and 3 only: both taps are outside the mask, so D = 0
+  load_first_taps(no_pair, 'hA);
+  expect_value("TIMING_FREQ with both taps outside the mask", 0, int'(read_at(
+               no_pair, phases, events, 4, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE with both taps outside the mask", 0, int'(read_at(
+               no_pair, phases, events, 4, ADDR_TIMING_PHASE)));
+endtask
+
+// TIMING_LIMIT: reset value, access, and I clamped at a lowered limit
+task automatic freq_limit_cases();
+  bgt_ref_model fresh = new();
+  bgt_ref_model lowered = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: frequency limit cases");
+  events = '{};
+  phases = '{phase_from(0, PHASE_IDLE)};
+
+  // Register map entry
+  expect_value("TIMING_LIMIT in the map", 1, int'(register_in_map(ADDR_TIMING_LIMIT)));
+  expect_value("TIMING_LIMIT writable", 0, int'(register_read_only(ADDR_TIMING_LIMIT)));
+  expect_value("TIMING_LIMIT reset value", 'h1000, int'(read_at(
+               fresh, phases, events, 0, ADDR_TIMING_LIMIT)));
+  fresh.write_register(2, ADDR_TIMING_LIMIT, 'hFFFF_FFFF);
+  expect_value("TIMING_LIMIT in the cycle of the write", 'h1000, int'(read_at(
+               fresh, phases, events, 2, ADDR_TIMING_LIMIT)));
+  expect_value("TIMING_LIMIT after all ones", 'h7F_FFFF, int'(read_at(
+               fresh, phases, events, 3, ADDR_TIMING_LIMIT)));
+  fresh.write_register(4, ADDR_TIMING_LIMIT, 'h8000_0123);
+  expect_value("TIMING_LIMIT after 0x80000123", 'h123, int'(read_at(
+               fresh, phases, events, 6, ADDR_TIMING_LIMIT)));
+
+  // D = 1000 with limit 100: I is 31, 62, 93, then clamps from cycle 3 on
+  lowered.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  lowered.set_register(0, ADDR_TIMING_TARGET, 'h0000_FC18);
+  lowered.set_register(0, ADDR_TIMING_LIMIT, 100);
+  expect_value("TIMING_FREQ below the limit, read in cycle 3", 93, int'(read_at(
+               lowered, phases, events, 3, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_FREQ at limit 100, read in cycle 4", 100, int'(read_at(
+               lowered, phases, events, 4, ADDR_TIMING_FREQ)));
+
+  // Hold from cycle 6, limit 40 and D = -1000 from cycle 8: I stays at 100 while nothing updates
+  lowered.set_register(6, ADDR_ADAPT_CTRL, 'h8000_0000);
+  lowered.set_register(8, ADDR_TIMING_LIMIT, 40);
+  lowered.set_register(8, ADDR_TIMING_TARGET, 'h0000_03E8);
+  lowered.set_register(10, ADDR_ADAPT_CTRL, 'h8000_0200);
+  expect_value("TIMING_FREQ above a lowered limit in HOLD", 100, int'(read_at(
+               lowered, phases, events, 10, ADDR_TIMING_FREQ)));
+  expect_value("CNT_FREQ_CLAMP read in cycle 10", 3, int'(read_at(
+               lowered, phases, events, 10, ADDR_CNT_FREQ_CLAMP)));
+
+  // Acquire from cycle 10: 69 clamps to 40, then 9, -22, and -53 clamps to -40
+  expect_value("TIMING_FREQ clamped to the lowered limit", 40, int'(read_at(
+               lowered, phases, events, 11, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_FREQ inside the lowered limit", 9, int'(read_at(
+               lowered, phases, events, 12, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_FREQ at the low limit", -40, int'(read_at(
+               lowered, phases, events, 14, ADDR_TIMING_FREQ)));
+  expect_value("CNT_FREQ_CLAMP read in cycle 16", 6, int'(read_at(
+               lowered, phases, events, 16, ADDR_CNT_FREQ_CLAMP)));
+
+  // Limit 0 from cycle 20: every update clamps I to 0
+  lowered.set_register(20, ADDR_TIMING_LIMIT, 0);
+  expect_value("TIMING_FREQ at limit 0", 0, int'(read_at(
+               lowered, phases, events, 22, ADDR_TIMING_FREQ)));
+  expect_value("CNT_FREQ_CLAMP read in cycle 23", 13, int'(read_at(
+               lowered, phases, events, 23, ADDR_CNT_FREQ_CLAMP)));
 endtask
 
 // Gain loop windows of 16 cycles, rail step, AFE write, override and freeze

@@ -331,6 +331,8 @@ class bgt_ref_model extends bgt_ref_datapath;
     int rest[NUM_PAIRS][LANES];
     int detector_residual[NUM_PAIRS][3];
     int detector_decision[NUM_PAIRS][3];
+    int taps[DFE_TAPS+1];
+    int first_tap[NUM_PAIRS];
     bit retrain = due(retrains);
     bit afe_load = due(afe_loads);
 
@@ -339,6 +341,8 @@ class bgt_ref_model extends bgt_ref_datapath;
         detector_residual[pair][index] = residual(pair, 2 * n - 1 + index);
         detector_decision[pair][index] = decision(pair, 2 * n - 1 + index);
       end
+      dfe_taps(pair, taps);
+      first_tap[pair] = taps[1];
       for (int lane = 0; lane < LANES; lane++) begin
         error[pair][lane] = slicer_error(pair, 2 * n + lane);
         level[pair][lane] = decision(pair, 2 * n + lane);
@@ -348,8 +352,8 @@ class bgt_ref_model extends bgt_ref_datapath;
 
     seq.step(regs, cycle, phase_held, phase_previous, role_held, training, error, level, rest,
              adc_in, retrain);
-    timing.step(regs, seq.timing_mode, training, detector_residual, detector_decision, afe_load,
-                seq.loop_reinit);
+    timing.step(regs, seq.timing_mode, training, detector_residual, detector_decision, first_tap,
+                afe_load, seq.loop_reinit);
     agc.step(regs, cycle, seq.agc_mode, adc_in, afe_load, seq.loop_reinit);
 
     // Events of this cycle
