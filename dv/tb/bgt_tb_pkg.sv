@@ -44,6 +44,7 @@ package bgt_tb_pkg;
   localparam int REG_TIMING_SCALE = 'h108;
   localparam int REG_TIMING_PHASE = 'h10C;
   localparam int REG_TIMING_FREQ = 'h110;
+  localparam int REG_TIMING_LIMIT = 'h114;
   localparam int REG_AGC_CTRL = 'h120;
   localparam int REG_AGC_BAND = 'h124;
   localparam int REG_SCHED_START = 'h140;

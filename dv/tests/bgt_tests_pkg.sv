@@ -30,6 +30,7 @@ package bgt_tests_pkg;
   localparam int ADDR_TIMING_SCALE = 'h108;
   localparam int ADDR_TIMING_PHASE = 'h10C;
   localparam int ADDR_TIMING_FREQ = 'h110;
+  localparam int ADDR_TIMING_LIMIT = 'h114;
   localparam int ADDR_AGC_CTRL = 'h120;
   localparam int ADDR_AGC_BAND = 'h124;
   localparam int ADDR_SCHED_START = 'h140;
@@ -699,7 +700,7 @@ package bgt_tests_pkg;
     env.write_reg(REG_STATUS, 32'hF, 1'b1);
     env.write_reg(REG_COEF_RDATA, 32'h1234, 1'b1);
     env.expect_reg(REG_ID, BLOCK_ID);
-    invalid = '{'h01C, 'h0AC, 'h0F0, 'h0FC, 'h114, 'h128, 'h13C, 'h154, 'h17C, 'h280, 'h7FC, 'hFFC};
+    invalid = '{'h01C, 'h0AC, 'h0F0, 'h0FC, 'h118, 'h128, 'h13C, 'h154, 'h17C, 'h280, 'h7FC, 'hFFC};
     foreach (invalid[index]) begin
       env.read_reg(invalid[index], value, 1'b1);
       env.write_reg(invalid[index], 32'hFFFF_FFFF, 1'b1);

@@ -77,6 +77,8 @@
 
   localparam int unsigned AGC_CTRL_RESET = 32'h0000_1008;
   localparam int unsigned TIMING_GAIN_RESET = 32'h0005_9CA4;
+  localparam int unsigned TIMING_LIMIT_RESET = 32'h0000_1000;
+  localparam int unsigned TIMING_LIMIT_WIDEST = 32'h007F_FFFF;
   localparam int unsigned TIMERS_RESET = 32'h0400_0004;
   localparam int unsigned AVERAGE_RESET = 32'h00FF_088A;
   localparam int unsigned SCHED_START_RESET = 32'h0F8F_0F30;
@@ -238,6 +240,8 @@
                                  32'h0000_1F1F));
     map.push_back(register_entry("TIMING_PHASE", -1, ADDR_TIMING_PHASE, ACCESS_RO, 0, 0));
     map.push_back(register_entry("TIMING_FREQ", -1, ADDR_TIMING_FREQ, ACCESS_RO, 0, 0));
+    map.push_back(register_entry("TIMING_LIMIT", -1, ADDR_TIMING_LIMIT, ACCESS_RW,
+                                 TIMING_LIMIT_RESET, TIMING_LIMIT_WIDEST));
     map.push_back(register_entry("AGC_CTRL", -1, ADDR_AGC_CTRL, ACCESS_RW, AGC_CTRL_RESET,
                                  32'h0000_FF0F));
     map.push_back(register_entry("AGC_BAND", -1, ADDR_AGC_BAND, ACCESS_RW, 32'h0140_00A0,
@@ -767,8 +771,10 @@
     software_control(env);
     unity_gain(env);
 
-    // Forward phase ramp: no proportional term, the frequency grows by 32 per cycle
+    // Forward phase ramp: no proportional term, the frequency grows by 32 per cycle. The widest
+    // FREQ_LIMIT is written first, because the reset limit stops the ramp at 1/16 code per cycle.
     env.note("timing loop ramped forward from a constant detector output");
+    env.write_reg(ADDR_TIMING_LIMIT, TIMING_LIMIT_WIDEST);
     env.write_reg(ADDR_TIMING_GAIN, (TIMING_GAIN_RESET & ~32'h3FF) | (10 << 5) | 31);
     env.write_reg(ADDR_TIMING_TARGET, 32'h0000_8000);
     env.write_reg(REG_ADAPT_CTRL, ADAPT_SOFTWARE | TIMING_MODE_ACQUIRE);
@@ -811,9 +817,16 @@
       env.check((sticky & STICKY_FREQ_CLAMP) != 0,
                 "STICKY.FREQ_CLAMP cleared in a cycle in which the frequency clamped");
     end
+
+    // Lower the limit under the clamped frequency, the next update clamps to it
+    env.write_reg(ADDR_TIMING_LIMIT, 256);
+    env.cycles(4);
+    env.read_reg(ADDR_TIMING_FREQ, value);
+    env.check(value == 256, $sformatf("TIMING_FREQ reads %0d at FREQ_LIMIT 256", int'(value)));
     env.write_reg(REG_ADAPT_CTRL, ADAPT_SOFTWARE);
     env.write_reg(ADDR_TIMING_GAIN, TIMING_GAIN_RESET);
     env.write_reg(ADDR_TIMING_TARGET, 0);
+    env.write_reg(ADDR_TIMING_LIMIT, TIMING_LIMIT_RESET);
 
     // Rails on pair 1 for many windows, two short bursts on pair 3
     env.note("rail samples on pair 1 for 1300 cycles, two bursts of 10 cycles on pair 3");
