@@ -3,7 +3,6 @@
 class bgt_timing_ref;
 
   localparam longint PHASE_TURN = 64'sd1 << (bgt_pkg::TIMING_PHASE_W);
-  localparam longint FREQ_LIMIT = (64'sd1 << (bgt_pkg::TIMING_FREQ_W - 1)) - 1;
   localparam int CODES = 1 << bgt_pkg::AFE_PHASE_W;
   localparam int FRAC = bgt_pkg::TIMING_FRAC;
 
@@ -20,8 +19,9 @@ class bgt_timing_ref;
   int residual_last[bgt_pkg::NUM_PAIRS];
   int decision_last[bgt_pkg::NUM_PAIRS];
 
-  // Detector output of the last step, for reports and coverage
+  // Detector output and first-tap sum of the last step, for reports and coverage
   longint detector;
+  longint tap_sum;
 
   function new();
     reset();
@@ -36,6 +36,7 @@ class bgt_timing_ref;
     limit = 0;
     freq_clamp = 0;
     detector = 0;
+    tap_sum = 0;
     foreach (residual_last[p]) begin
       residual_last[p] = 0;
       decision_last[p] = 0;
@@ -80,21 +81,26 @@ class bgt_timing_ref;
 
   // One cycle: inputs held in the cycle, state written at its end
   function void step(int residual[bgt_pkg::NUM_PAIRS][bgt_pkg::LANES],
-                     int decision[bgt_pkg::NUM_PAIRS][bgt_pkg::LANES], bit training,
-                     bgt_pkg::timing_mode_e mode, bit reinit, bit load, int phase_init,
-                     bgt_pkg::timing_config_t settings);
+                     int decision[bgt_pkg::NUM_PAIRS][bgt_pkg::LANES],
+                     int first_tap[bgt_pkg::NUM_PAIRS], bit training, bgt_pkg::timing_mode_e mode,
+                     bit reinit, bit load, int phase_init, bgt_pkg::timing_config_t settings);
     longint sum;
     int gain_kp;
     int gain_ki;
     longint freq_sum;
     longint freq_next;
+    longint freq_limit = longint'(settings.freq_limit);
     longint phase_next;
     int gap;
     int set = training ? 1 : 0;
 
-    // Detector
+    // Detector with the first DFE taps of the same pairs
     sum = detector_sum(residual, decision, settings.pairs);
-    detector = ((sum * longint'(settings.scale[set])) >>> 4) -
+    tap_sum = 0;
+    for (int p = 0; p < bgt_pkg::NUM_PAIRS; p++) begin
+      if (settings.pairs[p]) tap_sum += longint'(first_tap[p]);
+    end
+    detector = (((2 * sum - tap_sum) * longint'(settings.scale[set])) >>> 5) -
         longint'($signed(settings.target[set]));
 
     // Loop update
@@ -106,8 +112,8 @@ class bgt_timing_ref;
     if (mode == bgt_pkg::TIMING_ACQUIRE || mode == bgt_pkg::TIMING_TRACK) begin
       freq_sum  = freq + round_even(detector, gain_ki);
       freq_next = freq_sum;
-      if (freq_sum > FREQ_LIMIT) freq_next = FREQ_LIMIT;
-      if (freq_sum < -FREQ_LIMIT) freq_next = -FREQ_LIMIT;
+      if (freq_sum > freq_limit) freq_next = freq_limit;
+      if (freq_sum < -freq_limit) freq_next = -freq_limit;
       freq_clamp = (freq_next != freq_sum);
       phase_next = phase + freq + round_even(detector * 256, gain_kp);
     end else if (mode == bgt_pkg::TIMING_COAST) begin

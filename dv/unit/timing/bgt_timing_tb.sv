@@ -13,6 +13,10 @@ module bgt_timing_tb;
   localparam int TARGET_MAX = (1 << (TIMING_TARGET_W - 1)) - 1;
   localparam int GAIN_MAX = (1 << TIMING_GAIN_W) - 1;
   localparam int SCALE_MAX = (1 << TIMING_SCALE_W) - 1;
+  localparam int TAP_MAX = (1 << (DFE_USED_W - 1)) - 1;
+  localparam int TAP_SUM_MAX = NUM_PAIRS * TAP_MAX;
+  localparam int FREQ_LIMIT_MAX = (1 << (TIMING_FREQ_W - 1)) - 1;
+  localparam int FREQ_LIMIT_RESET = 4096;
   localparam longint HALF_TURN = bgt_timing_ref::PHASE_TURN / 2;
 
   // Residual styles
@@ -22,6 +26,12 @@ module bgt_timing_tb;
   localparam int RESIDUAL_RAILS = 3;
   localparam int RESIDUAL_EXTREME = 4;
 
+  // First-tap styles
+  localparam int TAP_ZERO = 0;
+  localparam int TAP_STEADY = 1;
+  localparam int TAP_RANDOM = 2;
+  localparam int TAP_EXTREME = 3;
+
   // Mode styles
   localparam int MODE_FIXED = 0;
   localparam int MODE_RANDOM = 1;
@@ -30,6 +40,7 @@ module bgt_timing_tb;
   typedef struct {
     int residual_style;
     int noise;
+    int tap_style;
     bit training_levels;
     int mode_style;
     timing_mode_e fixed_mode;
@@ -44,6 +55,7 @@ module bgt_timing_tb;
   logic                                           rst_n = 0;
   soft_symbol_t   [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_residual = '0;
   pam_code_t      [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_decision = '0;
+  dfe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_first_tap = '0;
   logic                                           top_tr_training = 0;
   timing_mode_e                                   seq_tr_mode = TIMING_HOLD;
   logic                                           seq_tr_reinit = 0;
@@ -63,6 +75,7 @@ module bgt_timing_tb;
       .rst_n               (rst_n),
       .pair_tr_residual    (pair_tr_residual),
       .pair_tr_decision    (pair_tr_decision),
+      .pair_tr_first_tap   (pair_tr_first_tap),
       .top_tr_training     (top_tr_training),
       .seq_tr_mode         (seq_tr_mode),
       .seq_tr_reinit       (seq_tr_reinit),
@@ -97,6 +110,7 @@ module bgt_timing_tb;
   // Inputs of the current cycle
   int residual_in[NUM_PAIRS][LANES];
   int decision_in[NUM_PAIRS][LANES];
+  int first_tap_in[NUM_PAIRS];
   bit training_in;
   timing_mode_e mode_in;
   bit reinit_in;
@@ -117,7 +131,15 @@ module bgt_timing_tb;
   int exact_wrap_forward_count;
   int exact_wrap_backward_count;
   int detector_peak;
+  int masked_tap_count;
+  int used_tap_count;
+  int tap_sum_high_count;
+  int tap_sum_low_count;
+  int clamp_zero_count;
+  int above_limit_count;
+  int clamp_inward_count;
   longint phase_before;
+  longint freq_before;
 
   // Results
   string test_name;
@@ -136,6 +158,20 @@ module bgt_timing_tb;
     return random_range(-2, 2);
   endfunction
 
+  // FREQ_LIMIT from 0, small values, the reset value, the full range and the widest
+  function automatic int random_limit();
+    case ($urandom_range(
+        5, 0
+    ))
+      0: return 0;
+      1: return random_range(1, 16);
+      2: return random_range(FREQ_LIMIT_RESET - 64, FREQ_LIMIT_RESET + 64);
+      3: return random_range(0, 65536);
+      4: return FREQ_LIMIT_MAX;
+      default: return random_range(0, FREQ_LIMIT_MAX);
+    endcase
+  endfunction
+
   // Configuration
   function automatic timing_config_t default_config();
     timing_config_t value;
@@ -147,6 +183,7 @@ module bgt_timing_tb;
     value.scale[1] = TIMING_SCALE_W'(16);
     value.target[0] = '0;
     value.target[1] = '0;
+    value.freq_limit = TIMING_LIMIT_W'(FREQ_LIMIT_RESET);
     value.pairs = '1;
     return value;
   endfunction
@@ -161,6 +198,7 @@ module bgt_timing_tb;
       value.scale[set]  = TIMING_SCALE_W'(random_range(0, SCALE_MAX));
       value.target[set] = TIMING_TARGET_W'(random_range(-TARGET_MAX - 1, TARGET_MAX));
     end
+    value.freq_limit = TIMING_LIMIT_W'(random_limit());
     value.pairs = NUM_PAIRS'($urandom);
     return value;
   endfunction
@@ -192,8 +230,26 @@ module bgt_timing_tb;
     end
   endfunction
 
+  // First DFE tap of one pair: an LMS-like walk with rare jumps, any value, or the bound
+  function automatic int next_first_tap(int p);
+    int value = first_tap_in[p];
+    case (stimulus.tap_style)
+      TAP_ZERO: value = 0;
+      TAP_STEADY: begin
+        if ($urandom_range(199, 0) == 0) value = random_range(-TAP_MAX, TAP_MAX);
+        else value += random_range(-2, 2);
+      end
+      TAP_RANDOM: value = random_range(-TAP_MAX, TAP_MAX);
+      default: value = -extreme_sign * TAP_MAX;
+    endcase
+    if (value > TAP_MAX) value = TAP_MAX;
+    if (value < -TAP_MAX) value = -TAP_MAX;
+    return value;
+  endfunction
+
   function automatic void make_inputs();
     for (int p = 0; p < NUM_PAIRS; p++) begin
+      first_tap_in[p] = next_first_tap(p);
       for (int l = 0; l < LANES; l++) begin
         decision_in[p][l] = random_decision(stimulus.training_levels);
         if (stimulus.residual_style == RESIDUAL_RAILS) begin
@@ -235,6 +291,7 @@ module bgt_timing_tb;
         pair_tr_residual[p][l] = soft_symbol_t'(residual_in[p][l]);
         pair_tr_decision[p][l] = pam_code_t'(decision_in[p][l]);
       end
+      pair_tr_first_tap[p] = dfe_tap_t'(first_tap_in[p]);
     end
     top_tr_training = training_in;
     seq_tr_mode = mode_in;
@@ -252,8 +309,11 @@ module bgt_timing_tb;
     if (test_errors <= PRINT_LIMIT) begin
       $display("  ERROR %s cycle %0d: %s expected %0d, seen %0d", test_name, cycle, what, expected,
                seen);
-      $display("        mode %0d, reinit %0d, load %0d, phase init %0d, detector %0d", mode_in,
-               reinit_in, load_in, phase_init_in, reference.detector);
+      $display("        mode %0d, reinit %0d, load %0d, phase init %0d, detector %0d, Q %0d",
+               mode_in, reinit_in, load_in, phase_init_in, reference.detector, reference.tap_sum);
+      $display("        first taps %0d %0d %0d %0d, pairs %b, FREQ_LIMIT %0d", first_tap_in[0],
+               first_tap_in[1], first_tap_in[2], first_tap_in[3], config_value.pairs,
+               config_value.freq_limit);
     end
   endfunction
 
@@ -274,6 +334,9 @@ module bgt_timing_tb;
     int gain_ki;
     int gain_kp;
     bit running = (mode_in == TIMING_ACQUIRE || mode_in == TIMING_TRACK);
+    longint limit_value = longint'(config_value.freq_limit);
+    longint freq_magnitude = (freq_before < 0) ? -freq_before : freq_before;
+    longint next_magnitude = (reference.freq < 0) ? -reference.freq : reference.freq;
     mode_count[int'(mode_in)]++;
     reinit_count += int'(reinit_in);
     load_count += int'(load_in);
@@ -284,6 +347,18 @@ module bgt_timing_tb;
     if (reference.freq_clamp && reference.freq > 0) clamp_high_count++;
     if (reference.freq_clamp && reference.freq < 0) clamp_low_count++;
     if (magnitude > longint'(detector_peak)) detector_peak = int'(magnitude);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (first_tap_in[p] == 0) continue;
+      if (config_value.pairs[p]) used_tap_count++;
+      else masked_tap_count++;
+    end
+    tap_sum_high_count += int'(reference.tap_sum == longint'(TAP_SUM_MAX));
+    tap_sum_low_count += int'(reference.tap_sum == -longint'(TAP_SUM_MAX));
+    clamp_zero_count += int'(reference.freq_clamp && limit_value == 0);
+    if (running && !reinit_in && freq_magnitude > limit_value) begin
+      above_limit_count++;
+      if (reference.freq_clamp && next_magnitude < freq_magnitude) clamp_inward_count++;
+    end
     gain_ki = (mode_in == TIMING_ACQUIRE) ? int'(config_value.ki_acquire) :
         int'(config_value.ki_track);
     gain_kp = (mode_in == TIMING_ACQUIRE) ? int'(config_value.kp_acquire) :
@@ -311,7 +386,8 @@ module bgt_timing_tb;
     if (fresh) make_inputs();
     drive_inputs();
     phase_before = reference.phase;
-    reference.step(residual_in, decision_in, training_in, mode_in, reinit_in, load_in,
+    freq_before  = reference.freq;
+    reference.step(residual_in, decision_in, first_tap_in, training_in, mode_in, reinit_in, load_in,
                    phase_init_in, config_value);
     count_cycle();
     cycle++;
@@ -327,6 +403,7 @@ module bgt_timing_tb;
       residual_in[p][l] = 0;
       decision_in[p][l] = 0;
     end
+    foreach (first_tap_in[p]) first_tap_in[p] = 0;
     training_in = 0;
     mode_in = mode;
     reinit_in = reinit;
@@ -359,6 +436,7 @@ module bgt_timing_tb;
                                        int reinit_percent = 0, int load_percent = 0);
     stimulus.residual_style = residual_style;
     stimulus.noise = noise;
+    stimulus.tap_style = TAP_STEADY;
     stimulus.training_levels = 0;
     stimulus.mode_style = mode_style;
     stimulus.fixed_mode = fixed_mode;
@@ -385,6 +463,13 @@ module bgt_timing_tb;
     exact_wrap_forward_count = 0;
     exact_wrap_backward_count = 0;
     detector_peak = 0;
+    masked_tap_count = 0;
+    used_tap_count = 0;
+    tap_sum_high_count = 0;
+    tap_sum_low_count = 0;
+    clamp_zero_count = 0;
+    above_limit_count = 0;
+    clamp_inward_count = 0;
   endfunction
 
   task automatic begin_test(string name, int seed);
@@ -393,6 +478,7 @@ module bgt_timing_tb;
     test_checks = 0;
     void'($urandom(seed));
     clear_coverage();
+    foreach (first_tap_in[p]) first_tap_in[p] = 0;
     $display("test %s: seed %0d", name, seed);
     config_value = default_config();
     set_stimulus(RESIDUAL_LEVELS, 64, MODE_FIXED);
@@ -414,6 +500,10 @@ module bgt_timing_tb;
         "  slips %0d forward %0d backward, limits %0d, clamps %0d high %0d low, ties %0d, exact wraps %0d forward %0d backward, largest |D| %0d",
         slip_forward_count, slip_backward_count, limit_count, clamp_high_count, clamp_low_count,
         tie_count, exact_wrap_forward_count, exact_wrap_backward_count, detector_peak);
+    $display(
+        "  first taps %0d used %0d masked, Q at +-%0d in %0d and %0d cycles, %0d clamps at limit 0, %0d updates above the limit (%0d clamped inward)",
+        used_tap_count, masked_tap_count, TAP_SUM_MAX, tap_sum_high_count, tap_sum_low_count,
+        clamp_zero_count, above_limit_count, clamp_inward_count);
     if (test_errors == 0 && test_checks > 0) begin
       tests_passed++;
       $display("PASS  %s (%0d checks)", test_name, test_checks);
@@ -498,11 +588,108 @@ module bgt_timing_tb;
       config_value.ki_acquire = TIMING_GAIN_W'(round % 3);
       config_value.ki_track = TIMING_GAIN_W'(round % 2);
       config_value.pairs = NUM_PAIRS'(round);
+      if (round < 2) config_value.freq_limit = TIMING_LIMIT_W'(FREQ_LIMIT_MAX);
       config_value.target[0] = TIMING_TARGET_W'((round % 2 == 0) ? -20000 : 20000);
       config_value.target[1] = config_value.target[0];
       run_cycles(3000);
     end
     require(clamp_high_count > 100 && clamp_low_count > 100, "frequency clamps at both limits");
+    end_test();
+  endtask
+
+  // First DFE taps of any value, in and out of TIMING_PAIRS
+  task automatic test_first_tap_random();
+    begin_test("first_tap_random", 19);
+    set_stimulus(RESIDUAL_FULL, 0, MODE_RUNS, TIMING_TRACK, 1, 1);
+    stimulus.tap_style = TAP_RANDOM;
+    stimulus.random_config = 1;
+    run_cycles(3000);
+    set_stimulus(RESIDUAL_LEVELS, 64, MODE_RUNS, TIMING_TRACK, 1, 1);
+    stimulus.random_config = 1;
+    stimulus.run_length = 200;
+    run_cycles(3000);
+    require(used_tap_count > 1000 && masked_tap_count > 1000, "taps in and out of the mask");
+    require(clamp_high_count > 0 && clamp_low_count > 0, "frequency clamps at both limits");
+    end_test();
+  endtask
+
+  // Q at both extremes, alone and with the detector sum at its bound
+  task automatic test_first_tap_extremes();
+    begin_test("first_tap_extremes", 20);
+    set_stimulus(RESIDUAL_ZERO, 0, MODE_RANDOM, TIMING_TRACK, 1, 1);
+    stimulus.tap_style = TAP_EXTREME;
+    for (int round = 0; round < 8; round++) begin
+      extreme_sign = (round % 2 == 0) ? 1 : -1;
+      config_value = random_config();
+      config_value.pairs = (round < 4) ? '1 : NUM_PAIRS'($urandom);
+      run_cycles(300);
+    end
+    set_stimulus(RESIDUAL_EXTREME, 0, MODE_RANDOM, TIMING_TRACK, 1, 1);
+    stimulus.tap_style = TAP_EXTREME;
+    config_value = random_config();
+    config_value.pairs = '1;
+    config_value.scale[0] = TIMING_SCALE_W'(SCALE_MAX);
+    config_value.scale[1] = TIMING_SCALE_W'(SCALE_MAX);
+    for (int round = 0; round < 8; round++) begin
+      extreme_sign = (round % 2 == 0) ? 1 : -1;
+      config_value.target[0] = TIMING_TARGET_W'((round % 2 == 0) ? -TARGET_MAX - 1 : TARGET_MAX);
+      config_value.target[1] = config_value.target[0];
+      run_cycles(500);
+    end
+    require(tap_sum_high_count > 100 && tap_sum_low_count > 100, "Q at both extremes");
+    require(detector_peak > 191000, "detector with Q near its bound");
+    end_test();
+  endtask
+
+  // FREQ_LIMIT at 0, lowered under a running frequency, and changed in traffic
+  task automatic test_freq_limit();
+    longint magnitude;
+    begin_test("freq_limit", 21);
+
+    // Limit 0 holds I at zero and flags every nonzero update
+    set_stimulus(RESIDUAL_FULL, 0, MODE_RUNS, TIMING_TRACK);
+    stimulus.tap_style = TAP_RANDOM;
+    config_value = random_config();
+    config_value.ki_acquire = TIMING_GAIN_W'(random_range(0, 6));
+    config_value.ki_track = TIMING_GAIN_W'(random_range(0, 6));
+    config_value.freq_limit = '0;
+    run_cycles(1500);
+    require(clamp_zero_count > 100, "clamps at limit 0");
+
+    // Wind I up, lower the limit under it in hold and coast, then update toward and away from 0
+    set_stimulus(RESIDUAL_ZERO, 0, MODE_FIXED, TIMING_ACQUIRE);
+    for (int round = 0; round < 8; round++) begin
+      config_value = default_config();
+      config_value.freq_limit = TIMING_LIMIT_W'(FREQ_LIMIT_MAX);
+      config_value.ki_acquire = TIMING_GAIN_W'(2);
+      config_value.ki_track = TIMING_GAIN_W'(random_range(0, 6));
+      config_value.target[0] = TIMING_TARGET_W'((round % 2 == 0) ? -30000 : 30000);
+      stimulus.fixed_mode = TIMING_ACQUIRE;
+      run_cycles(100);
+      stimulus.fixed_mode = TIMING_HOLD;
+      run_cycles(5);
+      magnitude = (reference.freq < 0) ? -reference.freq : reference.freq;
+      config_value.freq_limit = TIMING_LIMIT_W'(random_range(0, int'(magnitude) - 1));
+      stimulus.fixed_mode = TIMING_COAST;
+      run_cycles(30);
+      if (round % 4 >= 2) config_value.target[0] = -config_value.target[0];
+      stimulus.fixed_mode = TIMING_TRACK;
+      run_cycles(50);
+    end
+    require(above_limit_count >= 8, "updates with |I| above a lowered limit");
+    require(clamp_inward_count >= 2, "clamps of an update toward zero");
+
+    // Limit changed every few cycles in traffic
+    set_stimulus(RESIDUAL_FULL, 0, MODE_RUNS, TIMING_TRACK, 1, 1);
+    stimulus.tap_style = TAP_RANDOM;
+    config_value = random_config();
+    config_value.ki_acquire = TIMING_GAIN_W'(random_range(0, 4));
+    config_value.ki_track = TIMING_GAIN_W'(random_range(0, 4));
+    for (int burst = 0; burst < 500; burst++) begin
+      config_value.freq_limit = TIMING_LIMIT_W'(random_range(0, 8192));
+      run_cycles(random_range(1, 8));
+    end
+    require(clamp_high_count > 50 && clamp_low_count > 50, "frequency clamps at both limits");
     end_test();
   endtask
 
@@ -536,6 +723,7 @@ module bgt_timing_tb;
   // Phase stepping one code per cycle onto exact code boundaries, across the wrap both ways
   task automatic test_phase_wrap();
     begin_test("phase_wrap", 16);
+    config_value.freq_limit = TIMING_LIMIT_W'(FREQ_LIMIT_MAX);
     config_value.pairs = '0;
     config_value.kp_acquire = '0;
     config_value.ki_acquire = TIMING_GAIN_W'(GAIN_MAX);
@@ -601,6 +789,9 @@ module bgt_timing_tb;
     test_mode_changes();
     test_reinit_load();
     test_freq_clamp();
+    test_first_tap_random();
+    test_first_tap_extremes();
+    test_freq_limit();
     test_phase_wrap();
     test_reset_in_traffic();
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
