@@ -153,11 +153,14 @@ synth:
 	  $(STA) -no_init -no_splash -exit $(abspath syn/bgt_timing.tcl)
 
 # Map one synthesis block with the OpenROAD flow
+# The flow stops at the Yosys netlist, because its database step wants a
+# LEF view of every black box.
 $(SYN_WORK)/%.done: $(shell find rtl syn -type f)
 	@mkdir -p $(SYN_WORK)/$*
 	@echo "synth: $* started, log $(SYN_WORK)/$*.log"
 	@cd $(SYN_WORK)/$* && env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp BGT_BLOCK=$* \
-	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) synth > $(SYN_WORK)/$*.log 2>&1 \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) results/ihp-sg13g2/$*/base/1_2_yosys.v \
+	  > $(SYN_WORK)/$*.log 2>&1 \
 	  || { echo "synth: $* failed"; tail -20 $(SYN_WORK)/$*.log; exit 1; }
 	@test -s $(call syn_netlist,$*) || { echo "synth: $* wrote no netlist"; exit 1; }
 	@echo "synth: $* done"

@@ -14,6 +14,7 @@ export DESIGN_NAME = $(BGT_BLOCK)
 export DESIGN_NICKNAME = $(BGT_BLOCK)
 export PLATFORM = ihp-sg13g2
 export SYNTH_BLACKBOXES = $(bgt_blackboxes_$(BGT_BLOCK))
+export SYNTH_CANONICALIZE_TCL = $(BGT_ROOT)/syn/bgt_canonicalize.tcl
 
 # Expand the top file list
 # slang resolves the nested -F lists and prints every source relative to the
