@@ -390,7 +390,7 @@ state except the two cases in `Wait states`_.
      - TIMING_FREQ
      - RO
      - 0x0000_0000
-     - [31:0] ``I``, sign-extended
+     - [31:0] ``I`` (``2**-24`` code per cycle)
    * - 0x114
      - TIMING_LIMIT
      - RW
@@ -503,7 +503,7 @@ reset schedule:
      - 0x0000_241C
      - 0x0094_9C00
    * - 3
-     - 0x0008_0C60
+     - 0x0008_0E60
      - 0x0000_0000
    * - 4
      - 0x0008_0F03

@@ -672,9 +672,11 @@ and ADAPT_STEP) gives:
 
 * the adaptation mask and step shifts of the LMS updates computed in cycle
   ``c`` (see `Control`_), and RESIDUAL, the echo and NEXT error source,
-* the timing mode of cycle ``c``, forced to HOLD for the leader, and to COAST
+* the timing mode of cycle ``c``, forced to HOLD for the leader, to COAST
   when the mode is ACQUIRE or TRACK and the overload hold-off of any pair in
-  TIMING_PAIRS is active,
+  TIMING_PAIRS is active, and to COAST when the mode is TRACK and any pair in
+  TIMING_PAIRS is failing in cycle ``c`` (see `Loc_rcvr_status`_), so that the
+  loop keeps its frequency while the decisions may not follow the partner,
 * the gain loop mode: off, on (AGC set), or down only (AGC and AGC_DOWN_ONLY
   set),
 * STATUS_HOLD, which keeps Loc_rcvr_status as it is, except where it is
@@ -830,49 +832,59 @@ The follower's sampling phase is steered by a Mueller-Muller detector and a
 second-order loop. For the symbols ``2n`` and ``2n+1`` whose updates are
 computed in cycle ``c``, with ``r`` the residual and ``a`` the decision::
 
-    z_p[m] = r_p[m] * a_p[m-1] - r_p[m-1] * a_p[m]                       (s15)
-    Z[c]   = sum(p in TIMING_PAIRS) (z_p[2n] + z_p[2n+1])                  (s18)
-    Q[c]   = sum(p in TIMING_PAIRS) d_p[1]                                 (s18a)
-    D[c]   = rshift((2 * Z[c] - Q[c]) * SCALE[set], 5) - TARGET[set]      (s19)
+    z_p[m] = r_p[m] * a_p[m-1] - r_p[m-1] * a_p[m]                     (s15)
+    Z[c]   = sum(p in TIMING_PAIRS) (z_p[2n] + z_p[2n+1])                (s18)
+    T_p[c] = d_p[1] - c_p[P-1] + c_p[P+1]                                (s16)
+    Q[c]   = sum(p in TIMING_PAIRS) T_p[c] * (a_p[2n-1]**2 + a_p[2n]**2) (s21)
+    D[c]   = rshift((8 * Z[c] - Q[c]) * SCALE[set], 7) - TARGET[set]    (s20)
 
-``d_p[1]`` is the used first DFE tap of pair ``p`` as it stands in cycle ``c``,
-that is, with every update written up to the end of cycle ``c - 1``. ``SCALE``
-is u5 (16 is 1.0) and ``TARGET`` s16, one of each per symbol set. The mean of
-``z`` is ``(h[1] - h[-1]) * E[a**2]`` in units of 1/256 level, with ``h[1]`` the
-first postcursor and ``h[-1]`` the first precursor of the residual in levels.
-Both symbol sets have ``E[a**2] = 2``, so the mean of ``2 * Z`` per pair is
-``2048 * (h[1] - h[-1])``, the difference in units of 1/2048 level, which is
-the unit of ``d``. Once the DFE has learned the first postcursor,
-``d[1] = 2048 * h[1]``, and the mean of ``2 * Z - Q`` is ``-2048 * h[-1]`` per
-pair. With TARGET 0 the loop therefore locks where the first precursor at the
-slicer input is zero, whatever share of the first postcursor the FFE leaves to
-the DFE. A nonzero
-TARGET moves the lock point to a first precursor of
-``-32 * TARGET / (k * SCALE)`` in units of 1/2048 level, with ``k`` pairs in
-TIMING_PAIRS. A positive ``D`` means that the sampling is early.
+``d_p[1]`` is the used first DFE tap of pair ``p``, and ``c_p[P-1]`` and
+``c_p[P+1]`` are its used FFE taps on either side of the main tap, each as it
+stands in cycle ``c``, that is, with every update written up to the end of
+cycle ``c - 1``. ``SCALE`` is u5 (16 is 1.0) and ``TARGET`` s16, one of each per
+symbol set. The intermediate ``8 * Z - Q`` is s22 and its product with
+``SCALE`` s27.
 
-Note that the detector alone, without ``Q``, has no stable lock point while
-the FFE adapts, because the FFE keeps the first precursor near zero and the
-sign of ``Z`` follows the first postcursor.
+The mean of ``z`` is ``(h[1] - h[-1]) * E[a**2]`` in units of 1/256 level,
+with ``h[1]`` the first postcursor and ``h[-1]`` the first precursor of the
+residual in levels. The mean of the ``d_p[1]`` part of ``Q`` cancels ``h[1]``
+once the DFE has learned it, so that the detector does not follow the share of
+the first postcursor that the FFE leaves to the DFE. What is left is the first
+precursor at the slicer input, which the FFE itself drives to zero at any
+phase, so it alone gives no lock point. The tap term ``c_p[P+1] - c_p[P-1]``
+gives it. It is the FFE's own state, so only the phase can balance it, and it
+falls through zero by about 100 to 130 units per code near the phase of best
+SNR. The loop therefore locks where the FFE taps next to the main tap balance
+the first precursor at the slicer input, and a nonzero TARGET moves that point
+by about ``32 * TARGET / SCALE`` units of the tap term summed over the pairs.
+Every term of ``Q`` is weighted by the square of the decision that ``z`` pairs
+it with, so ``D`` falls to ``-TARGET`` when the decisions are all zero, for
+example when the partner goes silent. A positive ``D`` means that the sampling
+is early.
 
 The loop holds a phase ``PHI`` (u23, 16 fraction bits, in codes of 1/128 UI,
-modulo 128 codes) and a frequency ``I`` (s24, ``2**-16`` code per cycle). With
+modulo 128 codes) and a frequency ``I`` (s32, ``2**-24`` code per cycle). With
 the timing mode of cycle ``c``, and ``L`` the FREQ_LIMIT field of
-TIMING_LIMIT::
+TIMING_LIMIT (u23, ``2**-16`` code per cycle)::
 
-    ACQUIRE, TRACK:  I'   = clamp(I + rnde(D, KI), -L, L)
-                     PHI' = (PHI + I + rnde(D * 256, KP)) mod 2**23
-    COAST:           PHI' = (PHI + I) mod 2**23
+    ACQUIRE, TRACK:  I'   = clamp(I + rnde(D * 256, KI), -256 * L, 256 * L)
+                     PHI' = (PHI + rnde(I, 8) + rnde(D * 256, KP)) mod 2**23
+    COAST:           PHI' = (PHI + rnde(I, 8)) mod 2**23
     HOLD:            nothing changes
 
-The reset value of ``L`` is 4096, a sixteenth of a code per cycle. A clock
-offset of 150 ppm needs 0.0384 code per cycle, so the limit leaves room for the
-offset but keeps a bad start from winding the frequency past the one-code slew
-of the command. A lower ``L`` takes effect at the next update, which clamps
-``I`` into the new range.
+``I`` carries 8 fraction bits below the phase LSB, because in TRACK the
+integral steps are smaller than one phase LSB and a frequency held to
+``2**-16`` code per cycle would leave the loop off by a few thousandths of a
+code per cycle, which COAST then turns into a drift. The reset value of ``L``
+is 4096, a sixteenth of a code per cycle. A clock offset of 150 ppm needs
+0.0384 code per cycle, so the limit leaves room for the offset but keeps a bad
+start from winding the frequency past the one-code slew of the command. The
+limit is applied by the ACQUIRE and TRACK updates only, so after ``L`` is
+lowered ``|I|`` can stay above it until the next such update.
 
 ``KP`` and ``KI`` are the acquire or the track gains of TIMING_GAIN. A clamp of
-``I`` counts in CNT_FREQ_CLAMP. The leader always holds.
+``I`` counts in CNT_FREQ_CLAMP. The leader always holds. With no pair in
+TIMING_PAIRS, or SCALE 0, ``D`` is ``-TARGET``.
 
 The phase command ``cmd`` moves toward the integer part of ``PHI`` by at most one
 code per cycle. In cycle ``c``, with ``d = (PHI[22:16] - cmd) mod 128`` as held
@@ -968,7 +980,7 @@ gain trim.
      - follower TRAINING
      - gain loop down only
      -
-     - track
+     - coast
      - STATUS_HOLD
      - 8
    * - 4
@@ -1056,7 +1068,9 @@ gain trim.
      - LAST
      -
 
-Shifts not listed are 0 and durations not listed are 0. The follower's
+Shifts not listed are 0 and durations not listed are 0. The follower's timing
+loop coasts in steps 3 to 5, because its own echo is not yet cancelled and the
+decisions do not follow the partner there. The follower's
 blind echo steps (4 and 5) are short, because the partner's signal in the
 residual error limits what they can reach. Step 6 then trains every unit from
 the slicer error with the status still held. The interface document
