@@ -573,13 +573,13 @@ values as defaults. The cycles below are those of the symbol pair ``2n``,
      - raw ADC samples (cycle ``n``), coefficient request (FFE and gain trim),
        adaptation control, error and decision, reinitialization, initial
        values, gain-step compensation
-     - ``f`` of both lanes (cycle ``n + 7``), saturation flags, coefficient
-       read data
+     - ``f`` of both lanes (cycle ``n + 7``), used ``c[P-1]`` and
+       ``c[P+1]``, saturation flags, coefficient read data
    * - ``bgt_dfe_slicer``
      - ``f``, ``E``, ``N`` (cycle ``n + 7``), training-set select, coefficient
        request
-     - ``y``, ``a``, ``e``, ``r`` of both lanes (cycle ``n + 9``), saturation
-       flags, coefficient read data
+     - ``y``, ``a``, ``e``, ``r`` of both lanes (cycle ``n + 9``), used
+       ``d[1]``, saturation flags, coefficient read data
    * - ``bgt_deskew``
      - ``y`` and ``a`` (cycle ``n + 9``), deskew value
      - RX soft symbols and decisions (cycle ``n + 10`` plus the delay)
@@ -593,8 +593,9 @@ values as defaults. The cycles below are those of the symbol pair ``2n``,
      - adaptation control of every pair, reinitialization pulses, timing
        mode, gain-loop mode, Loc_rcvr_status, averages, status, events
    * - ``bgt_timing``
-     - ``r`` and ``a`` of every pair (cycle ``n + 9``), symbol set, timing
-       mode, reinitialization, timing configuration, AFE phase and its load
+     - ``r`` and ``a`` of every pair (cycle ``n + 9``), used ``d[1]``,
+       ``c[P-1]`` and ``c[P+1]`` of every pair, symbol set, timing mode,
+       reinitialization, timing configuration, AFE phase and its load
      - phase command, ``PHI``, ``I``, slip, limit and clamp events
    * - ``bgt_agc``
      - raw ADC samples (cycle ``n``), gain-loop mode, reinitialization, gain
