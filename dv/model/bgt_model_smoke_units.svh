@@ -264,23 +264,23 @@ task automatic timing_cases();
   $display("smoke: timing cases");
   events = '{};
 
-  // D = 1000 in ACQUIRE: I += 31 and PHI += I + 16000 in every cycle
+  // D = 1000 in ACQUIRE: I += 8000 and PHI += rnde(I, 8) + 16000 in every cycle
   acquire.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
   acquire.set_register(0, ADDR_TIMING_TARGET, 'h0000_FC18);
   phases = '{phase_from(0, PHASE_IDLE), phase_from(10, PHASE_IDLE, 1)};
-  expect_value("TIMING_FREQ read in cycle 1", 31, int'(read_at(
+  expect_value("TIMING_FREQ read in cycle 1", 8000, int'(read_at(
                acquire, phases, events, 1, ADDR_TIMING_FREQ)));
   expect_value("TIMING_PHASE read in cycle 1", 16000, int'(read_at(
                acquire, phases, events, 1, ADDR_TIMING_PHASE)));
-  expect_value("TIMING_PHASE read in cycle 5", 80310, int'(read_at(
+  expect_value("TIMING_PHASE read in cycle 5", 80312, int'(read_at(
                acquire, phases, events, 5, ADDR_TIMING_PHASE)));
   drive(acquire, phases, events, 5);
   expect_value("phase command on the port in cycle 6", 0, acquire.afe_phase_port);
   drive(acquire, phases, events, 6);
   expect_value("phase command on the port in cycle 7", 1, acquire.afe_phase_port);
-  expect_value("TIMING_PHASE held by the leader", 177705, int'(read_at(
+  expect_value("TIMING_PHASE held by the leader", 177718, int'(read_at(
                acquire, phases, events, 20, ADDR_TIMING_PHASE)));
-  expect_value("TIMING_FREQ held by the leader", 341, int'(read_at(
+  expect_value("TIMING_FREQ held by the leader", 88000, int'(read_at(
                acquire, phases, events, 20, ADDR_TIMING_FREQ)));
 
   // AFE PHASE 126 then 2: a backward slip, then a forward slip
@@ -309,7 +309,7 @@ task automatic timing_cases();
                clamped, phases, events, 256, ADDR_CNT_FREQ_CLAMP)));
   expect_value("CNT_FREQ_CLAMP read in cycle 258", 2, int'(read_at(
                clamped, phases, events, 258, ADDR_CNT_FREQ_CLAMP)));
-  expect_value("TIMING_FREQ at its limit", 8388607, int'(read_at(
+  expect_value("TIMING_FREQ at its limit", 2147483392, int'(read_at(
                clamped, phases, events, 258, ADDR_TIMING_FREQ)));
   expect_value("STICKY.FREQ_CLAMP", 'h10, int'(read_at(clamped, phases, events, 258, ADDR_STICKY
                )) & 'h10);
@@ -323,7 +323,7 @@ function automatic void load_first_taps(bgt_ref_model model, int timing_pairs);
   model.load_coef(0, COEF_UNIT_DFE, 2, 0, 0, -300 * 64);
 endfunction
 
-// First DFE taps of the timing pairs in D, with zero residuals so that Z is 0
+// First DFE taps with zero ADC input, so that every decision is 0 and Q and Z are 0
 task automatic first_tap_cases();
   bgt_ref_model all_pairs = new();
   bgt_ref_model one_pair = new();
@@ -335,30 +335,28 @@ task automatic first_tap_cases();
   events = '{};
   phases = '{phase_from(0, PHASE_IDLE)};
 
-  // Q = 700: D = -350, I -= 11 and PHI += I - 5600 until pair 0 is reloaded with 0 for cycle 3
+  // Taps of 1000 and -300 weighted by zero decisions: D = 0, also across a reload in cycle 3
   load_first_taps(all_pairs, 'hF);
   all_pairs.load_coef(3, COEF_UNIT_DFE, 0, 0, 0, 0);
-  expect_value("TIMING_FREQ with Q = 700, read in cycle 1", -11, int'(read_at(
+  expect_value("TIMING_FREQ with zero decisions, read in cycle 1", 0, int'(read_at(
                all_pairs, phases, events, 1, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE with Q = 700, read in cycle 1", 8383008, int'(read_at(
+  expect_value("TIMING_PHASE with zero decisions, read in cycle 1", 0, int'(read_at(
                all_pairs, phases, events, 1, ADDR_TIMING_PHASE)));
-  expect_value("TIMING_FREQ read in cycle 3", -33, int'(read_at(
+  expect_value("TIMING_FREQ read in cycle 3", 0, int'(read_at(
                all_pairs, phases, events, 3, ADDR_TIMING_FREQ)));
-
-  // Q = -300 from cycle 3: D = 150, I += 5 and PHI += I + 2400
-  expect_value("TIMING_FREQ after the reload, read in cycle 5", -23, int'(read_at(
+  expect_value("TIMING_FREQ after the reload, read in cycle 5", 0, int'(read_at(
                all_pairs, phases, events, 5, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE after the reload, read in cycle 5", 8376514, int'(read_at(
+  expect_value("TIMING_PHASE after the reload, read in cycle 5", 0, int'(read_at(
                all_pairs, phases, events, 5, ADDR_TIMING_PHASE)));
 
-  // Pair 2 alone in TIMING_PAIRS: Q = -300, the tap of pair 0 is ignored
+  // Pair 2 alone in TIMING_PAIRS
   load_first_taps(one_pair, 'h4);
-  expect_value("TIMING_FREQ with pair 2 alone, read in cycle 2", 10, int'(read_at(
+  expect_value("TIMING_FREQ with pair 2 alone, read in cycle 2", 0, int'(read_at(
                one_pair, phases, events, 2, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE with pair 2 alone, read in cycle 2", 4805, int'(read_at(
+  expect_value("TIMING_PHASE with pair 2 alone, read in cycle 2", 0, int'(read_at(
                one_pair, phases, events, 2, ADDR_TIMING_PHASE)));
 
-  // Pairs 1 and 3 only: both taps are outside the mask, so D = 0
+  // Pairs 1 and 3 only: both taps are outside the mask
   load_first_taps(no_pair, 'hA);
   expect_value("TIMING_FREQ with both taps outside the mask", 0, int'(read_at(
                no_pair, phases, events, 4, ADDR_TIMING_FREQ)));
@@ -391,31 +389,31 @@ task automatic freq_limit_cases();
   expect_value("TIMING_LIMIT after 0x80000123", 'h123, int'(read_at(
                fresh, phases, events, 6, ADDR_TIMING_LIMIT)));
 
-  // D = 1000 with limit 100: I is 31, 62, 93, then clamps from cycle 3 on
+  // D = 1000 with limit 100: I is 8000, 16000, 24000, then clamps to 25600 from cycle 3 on
   lowered.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
   lowered.set_register(0, ADDR_TIMING_TARGET, 'h0000_FC18);
   lowered.set_register(0, ADDR_TIMING_LIMIT, 100);
-  expect_value("TIMING_FREQ below the limit, read in cycle 3", 93, int'(read_at(
+  expect_value("TIMING_FREQ below the limit, read in cycle 3", 24000, int'(read_at(
                lowered, phases, events, 3, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_FREQ at limit 100, read in cycle 4", 100, int'(read_at(
+  expect_value("TIMING_FREQ at limit 100, read in cycle 4", 25600, int'(read_at(
                lowered, phases, events, 4, ADDR_TIMING_FREQ)));
 
-  // Hold from cycle 6, limit 40 and D = -1000 from cycle 8: I stays at 100 while nothing updates
+  // Hold from cycle 6, limit 40 and D = -1000 from cycle 8: I stays at 25600 while nothing updates
   lowered.set_register(6, ADDR_ADAPT_CTRL, 'h8000_0000);
   lowered.set_register(8, ADDR_TIMING_LIMIT, 40);
   lowered.set_register(8, ADDR_TIMING_TARGET, 'h0000_03E8);
   lowered.set_register(10, ADDR_ADAPT_CTRL, 'h8000_0200);
-  expect_value("TIMING_FREQ above a lowered limit in HOLD", 100, int'(read_at(
+  expect_value("TIMING_FREQ above a lowered limit in HOLD", 25600, int'(read_at(
                lowered, phases, events, 10, ADDR_TIMING_FREQ)));
   expect_value("CNT_FREQ_CLAMP read in cycle 10", 3, int'(read_at(
                lowered, phases, events, 10, ADDR_CNT_FREQ_CLAMP)));
 
-  // Acquire from cycle 10: 69 clamps to 40, then 9, -22, and -53 clamps to -40
-  expect_value("TIMING_FREQ clamped to the lowered limit", 40, int'(read_at(
+  // Acquire from cycle 10: 17600 clamps to 10240, then 2240, -5760, and -13760 clamps to -10240
+  expect_value("TIMING_FREQ clamped to the lowered limit", 10240, int'(read_at(
                lowered, phases, events, 11, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_FREQ inside the lowered limit", 9, int'(read_at(
+  expect_value("TIMING_FREQ inside the lowered limit", 2240, int'(read_at(
                lowered, phases, events, 12, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_FREQ at the low limit", -40, int'(read_at(
+  expect_value("TIMING_FREQ at the low limit", -10240, int'(read_at(
                lowered, phases, events, 14, ADDR_TIMING_FREQ)));
   expect_value("CNT_FREQ_CLAMP read in cycle 16", 6, int'(read_at(
                lowered, phases, events, 16, ADDR_CNT_FREQ_CLAMP)));
@@ -426,6 +424,204 @@ task automatic freq_limit_cases();
                lowered, phases, events, 22, ADDR_TIMING_FREQ)));
   expect_value("CNT_FREQ_CLAMP read in cycle 23", 13, int'(read_at(
                lowered, phases, events, 23, ADDR_CNT_FREQ_CLAMP)));
+endtask
+
+// Constant ADC words per pair and lane for cycles 0 to last_cycle
+function automatic void constant_input(ref port_event_t events[$],
+                                       input int words[NUM_PAIRS][LANES], input int last_cycle);
+  for (int cycle = 0; cycle <= last_cycle; cycle++) begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (words[pair][lane] != 0)
+          events.push_back(port_event(cycle, pair, lane, words[pair][lane]));
+      end
+    end
+  end
+endfunction
+
+// Used FFE taps 3 and 5 of one pair, equal and opposite so that a constant input passes unchanged
+function automatic void load_side_taps(bgt_ref_model model, int cycle, int pair, int side);
+  model.load_coef(cycle, COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1, -longint'(side) * 64);
+  model.load_coef(cycle, COEF_UNIT_FFE, pair, 0, FFE_CURSOR + 1, longint'(side) * 64);
+endfunction
+
+// Acquire with decisions 2, 1 then 0, 0, and -1 on pairs 0 to 3
+function automatic void load_tap_terms(bgt_ref_model model, int timing_pairs,
+                                       int unsigned scale = 'h1010, int unsigned target = 0);
+  unity_gain(model);
+  model.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  model.set_register(0, ADDR_AVERAGE, (timing_pairs << 20) | 'h000F_088A);
+  model.set_register(0, ADDR_TIMING_SCALE, scale);
+  model.set_register(0, ADDR_TIMING_TARGET, target);
+  load_side_taps(model, 0, 0, 200);
+  model.load_coef(0, COEF_UNIT_DFE, 1, 0, 0, 300 * 64);
+  model.load_coef(0, COEF_UNIT_DFE, 2, 0, 0, 1000 * 64);
+  load_side_taps(model, 0, 2, 500);
+  model.load_coef(0, COEF_UNIT_DFE, 3, 0, 0, -100 * 64);
+  load_side_taps(model, 0, 3, -100);
+endfunction
+
+function automatic int freq_step(bgt_ref_model model, phase_change_t phases[$],
+                                 port_event_t events[$], int read_cycle);
+  int earlier = int'(read_at(model, phases, events, read_cycle, ADDR_TIMING_FREQ));
+  return int'(read_at(model, phases, events, read_cycle + 1, ADDR_TIMING_FREQ)) - earlier;
+endfunction
+
+function automatic int phase_wrap(longint value);
+  return int'(((value % (1 << TIMING_PHASE_W)) + (1 << TIMING_PHASE_W)) % (1 << TIMING_PHASE_W));
+endfunction
+
+function automatic int phase_step(bgt_ref_model model, phase_change_t phases[$],
+                                  port_event_t events[$], int read_cycle);
+  int earlier = int'(read_at(model, phases, events, read_cycle, ADDR_TIMING_PHASE));
+  int later = int'(read_at(model, phases, events, read_cycle + 1, ADDR_TIMING_PHASE));
+  return phase_wrap(longint'(later) - longint'(earlier));
+endfunction
+
+// Tap term d[1] - c[3] + c[5] weighted by a[2n-1]**2 + a[2n]**2, with loads seen in their cycle
+task automatic tap_term_cases();
+  bgt_ref_model weighted = new();
+  bgt_ref_model masked = new();
+  bgt_ref_model silent = new();
+  bgt_ref_model unscaled = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  int words[NUM_PAIRS][LANES] = '{'{510, 510}, '{256, 0}, '{0, 0}, '{-256, -256}};
+  int held_freq;
+
+  $display("smoke: tap term cases");
+  phases = '{phase_from(0, PHASE_IDLE)};
+  constant_input(events, words, 40);
+
+  // Terms 400 * 8, 300 * 1, 2000 * 0 and -300 * 2: Q = 2900, D = -363
+  load_tap_terms(weighted, 'hF);
+  load_side_taps(weighted, 30, 1, 400);
+  weighted.load_coef(34, COEF_UNIT_DFE, 1, 0, 0, 600 * 64);
+  expect_value("TIMING_FREQ step with Q = 2900", -2904, freq_step(weighted, phases, events, 29));
+
+  // Taps 3 and 5 of pair 1 loaded for cycle 30: Q = 3700, D = -463
+  expect_value("TIMING_FREQ step with Q = 3700 in the cycle of the load", -3704, freq_step(
+               weighted, phases, events, 30));
+  held_freq = int'(read_at(weighted, phases, events, 31, ADDR_TIMING_FREQ));
+  expect_value("TIMING_PHASE step with Q = 3700", phase_wrap(rnde(longint'(held_freq), 8) - 7408),
+               phase_step(weighted, phases, events, 31));
+
+  // d[1] of pair 1 loaded with 600 for cycle 34: Q = 4000, D = -500
+  expect_value("TIMING_FREQ step before the d[1] load", -3704, freq_step(
+               weighted, phases, events, 33));
+  expect_value("TIMING_FREQ step with Q = 4000", -4000, freq_step(weighted, phases, events, 34));
+
+  // Pairs 1 and 2: Q = 300, D = -38
+  load_tap_terms(masked, 'h6);
+  expect_value("TIMING_FREQ step with pairs 1 and 2", -304, freq_step(masked, phases, events, 29));
+
+  // Pair 2 alone has zero decisions, so D = -TARGET whatever its tap term of 2000
+  load_tap_terms(silent, 'h4, 'h1010, 'h0000_FC18);
+  expect_value("TIMING_FREQ step with zero decisions", 8000, freq_step(silent, phases, events, 29));
+
+  // SCALE 0 leaves D = -TARGET
+  load_tap_terms(unscaled, 'hF, 0, 'h0000_FC18);
+  expect_value("TIMING_FREQ step at SCALE 0", 8000, freq_step(unscaled, phases, events, 29));
+endtask
+
+// COAST adds rnde(I, 8): I of 1.5 and -2.5 phase LSB
+task automatic coast_rounding_cases();
+  bgt_ref_model rising = new();
+  bgt_ref_model falling = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: coast rounding cases");
+  events = '{};
+  phases = '{phase_from(0, PHASE_IDLE)};
+
+  // D = 48 for one ACQUIRE update: I = 384, PHI = 768, then PHI += 2 in COAST
+  rising.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  rising.set_register(0, ADDR_TIMING_TARGET, 'h0000_FFD0);
+  rising.set_register(1, ADDR_ADAPT_CTRL, 'h8000_0600);
+  expect_value("TIMING_PHASE after the ACQUIRE update", 768, int'(read_at(
+               rising, phases, events, 1, ADDR_TIMING_PHASE)));
+  expect_value("TIMING_PHASE in COAST with I = 384", 770, int'(read_at(
+               rising, phases, events, 2, ADDR_TIMING_PHASE)));
+  expect_value("TIMING_PHASE after two COAST cycles", 772, int'(read_at(
+               rising, phases, events, 3, ADDR_TIMING_PHASE)));
+  expect_value("TIMING_FREQ kept in COAST", 384, int'(read_at(
+               rising, phases, events, 3, ADDR_TIMING_FREQ)));
+
+  // D = -80: I = -640, a tie at -2.5 that rounds to -2
+  falling.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  falling.set_register(0, ADDR_TIMING_TARGET, 'h0000_0050);
+  falling.set_register(1, ADDR_ADAPT_CTRL, 'h8000_0600);
+  expect_value("TIMING_PHASE after a negative update", 8387328, int'(read_at(
+               falling, phases, events, 1, ADDR_TIMING_PHASE)));
+  expect_value("TIMING_PHASE in COAST with I = -640", 8387324, int'(read_at(
+               falling, phases, events, 3, ADDR_TIMING_PHASE)));
+  expect_value("TIMING_FREQ read as a negative word", -640, int'(read_at(
+               falling, phases, events, 3, ADDR_TIMING_FREQ)));
+endtask
+
+// Follower in SILENT with pair 2 failing on MSE: ACQUIRE until cycle 29, then TRACK
+function automatic void load_failing_pair(bgt_ref_model model, int timing_pairs);
+  unity_gain(model);
+  model.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  model.set_register(30, ADDR_ADAPT_CTRL, 'h8000_0400);
+  model.set_register(0, ADDR_AVERAGE, (timing_pairs << 20) | 'h0001_0000);
+  model.set_register(0, ADDR_SIGNAL_PAM5, 0);
+  model.set_register(0, ADDR_SIGNAL_TRAINING, 0);
+  model.set_register(0, ADDR_TIMING_TARGET, 'hFC18_FC18);
+endfunction
+
+// No pair fails in training, with D = 1000
+function automatic void relax_status(bgt_ref_model model);
+  model.set_register(0, ADDR_TIMING_TARGET, 'hFC18_FC18);
+  model.set_register(0, ADDR_MSE_FAIL_TRAINING, 'h7FFF_FFFF);
+  model.set_register(0, ADDR_SIGNAL_TRAINING, 0);
+endfunction
+
+// TRACK coasts while a pair in TIMING_PAIRS is failing, ACQUIRE does not
+task automatic failing_coast_cases();
+  bgt_ref_model in_mask = new();
+  bgt_ref_model out_of_mask = new();
+  bgt_ref_model relaxed = new();
+  bgt_ref_model tracking = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  int words[NUM_PAIRS][LANES] = '{'{0, 0}, '{0, 0}, '{128, 128}, '{0, 0}};
+
+  $display("smoke: failing pair cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_SILENT)};
+  constant_input(events, words, 40);
+
+  // Pair 2 fails with A_mse = 128**2 * 256, pair 0 alone counts for the status
+  load_failing_pair(in_mask, 'hF);
+  expect_value("ACQUIRE step with a failing timing pair", 8000, freq_step(
+               in_mask, phases, events, 28));
+  expect_value("TIMING_FREQ kept in the forced COAST", 240000, int'(read_at(
+               in_mask, phases, events, 33, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE step in the forced COAST", 938, phase_step(in_mask, phases, events, 33
+               ));
+
+  // Pair 2 outside TIMING_PAIRS: TRACK runs with I += 125, and PHI += 938 + 2000 from I = 240250
+  load_failing_pair(out_of_mask, 'hB);
+  expect_value("TRACK step with the failing pair outside the mask", 125, freq_step(
+               out_of_mask, phases, events, 31));
+  expect_value("TRACK phase step with the failing pair outside the mask", 2938, phase_step(
+               out_of_mask, phases, events, 32));
+
+  // Step 3 of the follower coasts from its reset value, and tracks with the former value
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_TRAINING)};
+  events = '{};
+  expect_value("STEP_CTRL[3] reset value", 'h0008_0E60, int'(read_at(
+               relaxed, phases, events, 0, ADDR_STEP_CTRL + 24)));
+  relax_status(relaxed);
+  relax_status(tracking);
+  tracking.set_register(0, ADDR_STEP_CTRL + 24, 'h0008_0C60);
+  expect_value("TIMING_PHASE in the follower's step 3", 0, int'(read_at(
+               relaxed, phases, events, 40, ADDR_TIMING_PHASE)));
+  expect_value("STATUS.STEP in the follower's step 3", 3, status_step(
+               read_at(relaxed, phases, events, 40, ADDR_STATUS)));
+  expect_value("TRACK step with the former STEP_CTRL[3]", 125, freq_step(
+               tracking, phases, events, 40));
 endtask
 
 // Gain loop windows of 16 cycles, rail step, AFE write, override and freeze

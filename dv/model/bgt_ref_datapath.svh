@@ -167,6 +167,10 @@ class bgt_ref_datapath;
     return symbol < 0 ? 0 : clamp_units[pair][slot(symbol)];
   endfunction
 
+  function int ffe_used_tap(int pair, int tap);
+    return int'(rnd(longint'(ffe_coef[pair][tap]), FFE_DROP));
+  endfunction
+
   function void dfe_taps(int pair, output int taps[DFE_TAPS+1]);
     taps[0] = 0;
     for (int k = 1; k <= DFE_TAPS; k++)

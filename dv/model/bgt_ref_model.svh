@@ -333,6 +333,8 @@ class bgt_ref_model extends bgt_ref_datapath;
     int detector_decision[NUM_PAIRS][3];
     int taps[DFE_TAPS+1];
     int first_tap[NUM_PAIRS];
+    int precursor_tap[NUM_PAIRS];
+    int postcursor_tap[NUM_PAIRS];
     bit retrain = due(retrains);
     bit afe_load = due(afe_loads);
 
@@ -343,6 +345,8 @@ class bgt_ref_model extends bgt_ref_datapath;
       end
       dfe_taps(pair, taps);
       first_tap[pair] = taps[1];
+      precursor_tap[pair] = ffe_used_tap(pair, FFE_CURSOR - 1);
+      postcursor_tap[pair] = ffe_used_tap(pair, FFE_CURSOR + 1);
       for (int lane = 0; lane < LANES; lane++) begin
         error[pair][lane] = slicer_error(pair, 2 * n + lane);
         level[pair][lane] = decision(pair, 2 * n + lane);
@@ -353,7 +357,7 @@ class bgt_ref_model extends bgt_ref_datapath;
     seq.step(regs, cycle, phase_held, phase_previous, role_held, training, error, level, rest,
              adc_in, retrain);
     timing.step(regs, seq.timing_mode, training, detector_residual, detector_decision, first_tap,
-                afe_load, seq.loop_reinit);
+                precursor_tap, postcursor_tap, afe_load, seq.loop_reinit);
     agc.step(regs, cycle, seq.agc_mode, adc_in, afe_load, seq.loop_reinit);
 
     // Events of this cycle

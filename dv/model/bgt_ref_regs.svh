@@ -66,7 +66,7 @@ localparam int unsigned STEP_CTRL_RESET[SCHED_STEPS] = '{
     'h0010_0020,
     'h0020_021C,
     'h0000_241C,
-    'h0008_0C60,
+    'h0008_0E60,
     'h0008_0F03,
     'h0008_0F03,
     'h0020_0C1F,

@@ -139,6 +139,7 @@ class bgt_ref_seq;
     longint signal_min = longint'(regs.word(training ? ADDR_SIGNAL_TRAINING : ADDR_SIGNAL_PAM5));
     int mode;
     bit coast = 0;
+    bit failing_timing_pair = 0;
     bit good_all = 1;
     bit far_all = 1;
     bit failing[NUM_PAIRS];
@@ -161,6 +162,14 @@ class bgt_ref_seq;
       if (holdoff[pair] && timing_pairs[pair]) coast = 1;
     end
 
+    // Failing pairs of this cycle, which also stop the loop in TRACK
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      bit overloaded = fires(holdoff_run[pair], holdoff[pair], overload_hold);
+      failing[pair] = average_mse[pair] > mse_fail || average_signal[pair] < signal_min ||
+          overloaded;
+      if (failing[pair] && timing_pairs[pair]) failing_timing_pair = 1;
+    end
+
     // Adaptation control
     adapt_shifts   = software ? regs.word(ADDR_ADAPT_STEP) : step_shift;
     adapt_residual = control[8];
@@ -172,6 +181,8 @@ class bgt_ref_seq;
     mode = (control >> 9) & 3;
     if (role == int'(ROLE_LEADER)) mode = int'(TIMING_HOLD);
     else if (coast && (mode == int'(TIMING_ACQUIRE) || mode == int'(TIMING_TRACK))) begin
+      mode = int'(TIMING_COAST);
+    end else if (failing_timing_pair && mode == int'(TIMING_TRACK)) begin
       mode = int'(TIMING_COAST);
     end
     timing_mode = mode;
@@ -196,9 +207,6 @@ class bgt_ref_seq;
     // Conditions of the run rules in this cycle
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       bit good = average_signal[pair] >= signal_min && average_mse[pair] < mse_ok && !holdoff[pair];
-      bit overloaded = fires(holdoff_run[pair], holdoff[pair], overload_hold);
-      failing[pair] = average_mse[pair] > mse_fail || average_signal[pair] < signal_min ||
-          overloaded;
       if (status_pairs[pair]) begin
         if (!good) good_all = 0;
         if (average_residual[pair] < far_level) far_all = 0;

@@ -3,7 +3,8 @@
 class bgt_ref_timing;
 
   localparam longint PHASE_MODULUS = longint'(1) << TIMING_PHASE_W;
-  localparam int FREQ_LIMIT_W = TIMING_FREQ_W - 1;
+  localparam int FREQ_LIMIT_W = 23;
+  localparam int FREQ_EXTRA_FRAC = 8;
   localparam int COMMAND_MODULUS = 1 << AFE_PHASE_W;
 
   // Loop state held in the current cycle
@@ -14,6 +15,7 @@ class bgt_ref_timing;
   // Detector output and events of the current cycle
   longint detector;
   longint tap_sum;
+  longint tap_term      [NUM_PAIRS];
   bit     slip_forward;
   bit     slip_backward;
   bit     limit;
@@ -29,6 +31,7 @@ class bgt_ref_timing;
     command = 0;
     detector = 0;
     tap_sum = 0;
+    foreach (tap_term[pair]) tap_term[pair] = 0;
     slip_forward = 0;
     slip_backward = 0;
     limit = 0;
@@ -39,10 +42,12 @@ class bgt_ref_timing;
     return ((value % modulus) + modulus) % modulus;
   endfunction
 
-  // One cycle; symbols holds r and a of 2n - 1, 2n and 2n + 1 for each pair, first_tap the
-  // used d[1] of each pair as held in this cycle
+  // One cycle; residual and decision hold r and a of 2n - 1, 2n and 2n + 1 for each pair, and
+  // the taps are the used d[1], c[P-1] and c[P+1] of each pair as held in this cycle
   function void step(bgt_ref_regs regs, int mode, bit training, int residual[NUM_PAIRS][3],
-                     int decision[NUM_PAIRS][3], int first_tap[NUM_PAIRS], bit load, bit reinit);
+                     int decision[NUM_PAIRS][3], int first_tap[NUM_PAIRS],
+                     int precursor_tap[NUM_PAIRS], int postcursor_tap[NUM_PAIRS], bit load,
+                     bit reinit);
     int timing_pairs = regs.field(ADDR_AVERAGE, 20, NUM_PAIRS);
     longint sum = 0;
     longint scale = longint'(regs.field(ADDR_TIMING_SCALE, training ? 8 : 0, TIMING_SCALE_W));
@@ -51,33 +56,40 @@ class bgt_ref_timing;
     ));
     longint next_phase = phase_acc;
     longint next_freq = freq;
-    longint freq_limit = longint'(regs.field(ADDR_TIMING_LIMIT, 0, FREQ_LIMIT_W));
+    longint freq_limit = longint'(regs.field(
+        ADDR_TIMING_LIMIT, 0, FREQ_LIMIT_W
+    )) << FREQ_EXTRA_FRAC;
     longint initial_phase = longint'(regs.field(ADDR_AFE, 0, AFE_PHASE_W)) << TIMING_FRAC;
     int distance;
 
-    // Mueller-Muller detector and first DFE taps over the timing pairs
+    // Detector and tap terms over the timing pairs
     tap_sum = 0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      longint weight = longint'(decision[pair][0]) * decision[pair][0] +
+          longint'(decision[pair][1]) * decision[pair][1];
+      tap_term[pair] = longint'(first_tap[pair]) - longint'(precursor_tap[pair]) +
+          longint'(postcursor_tap[pair]);
       if (!timing_pairs[pair]) continue;
       for (int k = 1; k <= 2; k++) begin
         sum += longint'(residual[pair][k]) * decision[pair][k-1] -
             longint'(residual[pair][k-1]) * decision[pair][k];
       end
-      tap_sum += longint'(first_tap[pair]);
+      tap_sum += tap_term[pair] * weight;
     end
-    detector   = rshift((2 * sum - tap_sum) * scale, 5) - target;
+    detector   = rshift((8 * sum - tap_sum) * scale, 7) - target;
 
     // Loop update of this mode
     freq_clamp = 0;
     if (mode == int'(TIMING_ACQUIRE) || mode == int'(TIMING_TRACK)) begin
       int     kp = regs.field(ADDR_TIMING_GAIN, mode == int'(TIMING_ACQUIRE) ? 0 : 10, 5);
       int     ki = regs.field(ADDR_TIMING_GAIN, mode == int'(TIMING_ACQUIRE) ? 5 : 15, 5);
-      longint unclamped = freq + rnde(detector, ki);
-      next_freq  = clamp(unclamped, -freq_limit, freq_limit);
+      longint unclamped = freq + rnde(detector * 256, ki);
+      next_freq = clamp(unclamped, -freq_limit, freq_limit);
       freq_clamp = next_freq != unclamped;
-      next_phase = wrap(phase_acc + freq + rnde(detector * 256, kp), PHASE_MODULUS);
+      next_phase =
+          wrap(phase_acc + rnde(freq, FREQ_EXTRA_FRAC) + rnde(detector * 256, kp), PHASE_MODULUS);
     end else if (mode == int'(TIMING_COAST)) begin
-      next_phase = wrap(phase_acc + freq, PHASE_MODULUS);
+      next_phase = wrap(phase_acc + rnde(freq, FREQ_EXTRA_FRAC), PHASE_MODULUS);
     end
 
     // Slew the command one code toward the integer phase
