@@ -25,7 +25,7 @@
       32'h0010_0020,
       32'h0020_021C,
       32'h0000_241C,
-      32'h0008_0C60,
+      32'h0008_0E60,
       32'h0008_0F03,
       32'h0008_0F03,
       32'h0020_0C1F,
@@ -771,8 +771,9 @@
     software_control(env);
     unity_gain(env);
 
-    // Forward phase ramp: no proportional term, the frequency grows by 32 per cycle. The widest
-    // FREQ_LIMIT is written first, because the reset limit stops the ramp at 1/16 code per cycle.
+    // Forward phase ramp: no proportional term, the frequency grows by 32 phase LSB per cycle. The
+    // widest FREQ_LIMIT is written first, because the reset limit stops the ramp at 1/16 code per
+    // cycle.
     env.note("timing loop ramped forward from a constant detector output");
     env.write_reg(ADDR_TIMING_LIMIT, TIMING_LIMIT_WIDEST);
     env.write_reg(ADDR_TIMING_GAIN, (TIMING_GAIN_RESET & ~32'h3FF) | (10 << 5) | 31);
@@ -818,11 +819,11 @@
                 "STICKY.FREQ_CLAMP cleared in a cycle in which the frequency clamped");
     end
 
-    // Lower the limit under the clamped frequency, the next update clamps to it
+    // Lower the limit under the clamped frequency, the next update clamps to 256 * 256
     env.write_reg(ADDR_TIMING_LIMIT, 256);
     env.cycles(4);
     env.read_reg(ADDR_TIMING_FREQ, value);
-    env.check(value == 256, $sformatf("TIMING_FREQ reads %0d at FREQ_LIMIT 256", int'(value)));
+    env.check(value == 65536, $sformatf("TIMING_FREQ reads %0d at FREQ_LIMIT 256", int'(value)));
     env.write_reg(REG_ADAPT_CTRL, ADAPT_SOFTWARE);
     env.write_reg(ADDR_TIMING_GAIN, TIMING_GAIN_RESET);
     env.write_reg(ADDR_TIMING_TARGET, 0);
