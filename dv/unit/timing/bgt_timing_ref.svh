@@ -5,6 +5,7 @@ class bgt_timing_ref;
   localparam longint PHASE_TURN = 64'sd1 << (bgt_pkg::TIMING_PHASE_W);
   localparam int CODES = 1 << bgt_pkg::AFE_PHASE_W;
   localparam int FRAC = bgt_pkg::TIMING_FRAC;
+  localparam int FREQ_EXTRA_FRAC = 8;
 
   // Loop state as held in the current cycle
   longint phase;
@@ -19,9 +20,11 @@ class bgt_timing_ref;
   int residual_last[bgt_pkg::NUM_PAIRS];
   int decision_last[bgt_pkg::NUM_PAIRS];
 
-  // Detector output and first-tap sum of the last step, for reports and coverage
+  // Detector output, Q and the terms of the last step, for reports and coverage
   longint detector;
   longint tap_sum;
+  longint tap_term[bgt_pkg::NUM_PAIRS];
+  int weight[bgt_pkg::NUM_PAIRS];
 
   function new();
     reset();
@@ -40,6 +43,8 @@ class bgt_timing_ref;
     foreach (residual_last[p]) begin
       residual_last[p] = 0;
       decision_last[p] = 0;
+      tap_term[p] = 0;
+      weight[p] = 0;
     end
   endfunction
 
@@ -82,25 +87,32 @@ class bgt_timing_ref;
   // One cycle: inputs held in the cycle, state written at its end
   function void step(int residual[bgt_pkg::NUM_PAIRS][bgt_pkg::LANES],
                      int decision[bgt_pkg::NUM_PAIRS][bgt_pkg::LANES],
-                     int first_tap[bgt_pkg::NUM_PAIRS], bit training, bgt_pkg::timing_mode_e mode,
-                     bit reinit, bit load, int phase_init, bgt_pkg::timing_config_t settings);
+                     int first_tap[bgt_pkg::NUM_PAIRS], int precursor_tap[bgt_pkg::NUM_PAIRS],
+                     int postcursor_tap[bgt_pkg::NUM_PAIRS], bit training,
+                     bgt_pkg::timing_mode_e mode, bit reinit, bit load, int phase_init,
+                     bgt_pkg::timing_config_t settings);
     longint sum;
     int gain_kp;
     int gain_ki;
     longint freq_sum;
     longint freq_next;
-    longint freq_limit = longint'(settings.freq_limit);
+    longint freq_limit = longint'(settings.freq_limit) << FREQ_EXTRA_FRAC;
     longint phase_next;
     int gap;
     int set = training ? 1 : 0;
 
-    // Detector with the first DFE taps of the same pairs
-    sum = detector_sum(residual, decision, settings.pairs);
+    // Tap terms weighted by a[2n-1]**2 + a[2n]**2, taken before the walk moves the last decision
     tap_sum = 0;
     for (int p = 0; p < bgt_pkg::NUM_PAIRS; p++) begin
-      if (settings.pairs[p]) tap_sum += longint'(first_tap[p]);
+      tap_term[p] = longint'(first_tap[p]) - longint'(precursor_tap[p]) +
+          longint'(postcursor_tap[p]);
+      weight[p] = decision_last[p] * decision_last[p] + decision[p][0] * decision[p][0];
+      if (settings.pairs[p]) tap_sum += tap_term[p] * longint'(weight[p]);
     end
-    detector = (((2 * sum - tap_sum) * longint'(settings.scale[set])) >>> 5) -
+
+    // Detector
+    sum = detector_sum(residual, decision, settings.pairs);
+    detector = (((8 * sum - tap_sum) * longint'(settings.scale[set])) >>> 7) -
         longint'($signed(settings.target[set]));
 
     // Loop update
@@ -110,14 +122,14 @@ class bgt_timing_ref;
     freq_next = freq;
     freq_clamp = 0;
     if (mode == bgt_pkg::TIMING_ACQUIRE || mode == bgt_pkg::TIMING_TRACK) begin
-      freq_sum  = freq + round_even(detector, gain_ki);
+      freq_sum  = freq + round_even(detector * 256, gain_ki);
       freq_next = freq_sum;
       if (freq_sum > freq_limit) freq_next = freq_limit;
       if (freq_sum < -freq_limit) freq_next = -freq_limit;
       freq_clamp = (freq_next != freq_sum);
-      phase_next = phase + freq + round_even(detector * 256, gain_kp);
+      phase_next = phase + round_even(freq, FREQ_EXTRA_FRAC) + round_even(detector * 256, gain_kp);
     end else if (mode == bgt_pkg::TIMING_COAST) begin
-      phase_next = phase + freq;
+      phase_next = phase + round_even(freq, FREQ_EXTRA_FRAC);
     end
     if (reinit) begin
       phase_next = longint'(phase_init) << FRAC;

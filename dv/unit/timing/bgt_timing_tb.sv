@@ -14,8 +14,11 @@ module bgt_timing_tb;
   localparam int GAIN_MAX = (1 << TIMING_GAIN_W) - 1;
   localparam int SCALE_MAX = (1 << TIMING_SCALE_W) - 1;
   localparam int TAP_MAX = (1 << (DFE_USED_W - 1)) - 1;
-  localparam int TAP_SUM_MAX = NUM_PAIRS * TAP_MAX;
-  localparam int FREQ_LIMIT_MAX = (1 << (TIMING_FREQ_W - 1)) - 1;
+  localparam int FFE_TAP_MAX = (1 << (FFE_USED_W - 1)) - 1;
+  localparam int WEIGHT_MAX = 8;
+  localparam int TAP_SUM_MAX = NUM_PAIRS * (TAP_MAX + 2 * FFE_TAP_MAX) * WEIGHT_MAX;
+  localparam int FREQ_LIMIT_W = 23;
+  localparam int FREQ_LIMIT_MAX = (1 << FREQ_LIMIT_W) - 1;
   localparam int FREQ_LIMIT_RESET = 4096;
   localparam longint HALF_TURN = bgt_timing_ref::PHASE_TURN / 2;
 
@@ -26,7 +29,7 @@ module bgt_timing_tb;
   localparam int RESIDUAL_RAILS = 3;
   localparam int RESIDUAL_EXTREME = 4;
 
-  // First-tap styles
+  // Tap styles
   localparam int TAP_ZERO = 0;
   localparam int TAP_STEADY = 1;
   localparam int TAP_RANDOM = 2;
@@ -41,6 +44,8 @@ module bgt_timing_tb;
     int residual_style;
     int noise;
     int tap_style;
+    int zero_percent;
+    bit peak_decisions;
     bit training_levels;
     int mode_style;
     timing_mode_e fixed_mode;
@@ -51,44 +56,48 @@ module bgt_timing_tb;
   } stimulus_t;
 
   // DUT
-  logic                                           clk;
-  logic                                           rst_n = 0;
-  soft_symbol_t   [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_residual = '0;
-  pam_code_t      [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_decision = '0;
-  dfe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_first_tap = '0;
-  logic                                           top_tr_training = 0;
-  timing_mode_e                                   seq_tr_mode = TIMING_HOLD;
-  logic                                           seq_tr_reinit = 0;
-  timing_config_t                                 reg_tr_config = '0;
-  afe_phase_t                                     reg_tr_phase_init = '0;
-  logic                                           reg_tr_phase_load = 0;
-  afe_phase_t                                     tr_top_phase;
-  logic           [TIMING_PHASE_W-1:0]            tr_reg_phase;
-  logic signed    [ TIMING_FREQ_W-1:0]            tr_reg_freq;
-  logic                                           tr_reg_slip_forward;
-  logic                                           tr_reg_slip_backward;
-  logic                                           tr_reg_limit;
-  logic                                           tr_reg_freq_clamp;
+  logic                                                clk;
+  logic                                                rst_n = 0;
+  soft_symbol_t   [     NUM_PAIRS-1:0][     LANES-1:0] pair_tr_residual = '0;
+  pam_code_t      [     NUM_PAIRS-1:0][     LANES-1:0] pair_tr_decision = '0;
+  dfe_tap_t       [     NUM_PAIRS-1:0]                 pair_tr_first_tap = '0;
+  logic signed    [     NUM_PAIRS-1:0][FFE_USED_W-1:0] pair_tr_precursor_tap = '0;
+  logic signed    [     NUM_PAIRS-1:0][FFE_USED_W-1:0] pair_tr_postcursor_tap = '0;
+  logic                                                top_tr_training = 0;
+  timing_mode_e                                        seq_tr_mode = TIMING_HOLD;
+  logic                                                seq_tr_reinit = 0;
+  timing_config_t                                      reg_tr_config = '0;
+  afe_phase_t                                          reg_tr_phase_init = '0;
+  logic                                                reg_tr_phase_load = 0;
+  afe_phase_t                                          tr_top_phase;
+  logic           [TIMING_PHASE_W-1:0]                 tr_reg_phase;
+  logic signed    [ TIMING_FREQ_W-1:0]                 tr_reg_freq;
+  logic                                                tr_reg_slip_forward;
+  logic                                                tr_reg_slip_backward;
+  logic                                                tr_reg_limit;
+  logic                                                tr_reg_freq_clamp;
 
   bgt_timing dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .pair_tr_residual    (pair_tr_residual),
-      .pair_tr_decision    (pair_tr_decision),
-      .pair_tr_first_tap   (pair_tr_first_tap),
-      .top_tr_training     (top_tr_training),
-      .seq_tr_mode         (seq_tr_mode),
-      .seq_tr_reinit       (seq_tr_reinit),
-      .reg_tr_config       (reg_tr_config),
-      .reg_tr_phase_init   (reg_tr_phase_init),
-      .reg_tr_phase_load   (reg_tr_phase_load),
-      .tr_top_phase        (tr_top_phase),
-      .tr_reg_phase        (tr_reg_phase),
-      .tr_reg_freq         (tr_reg_freq),
-      .tr_reg_slip_forward (tr_reg_slip_forward),
-      .tr_reg_slip_backward(tr_reg_slip_backward),
-      .tr_reg_limit        (tr_reg_limit),
-      .tr_reg_freq_clamp   (tr_reg_freq_clamp)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pair_tr_residual      (pair_tr_residual),
+      .pair_tr_decision      (pair_tr_decision),
+      .pair_tr_first_tap     (pair_tr_first_tap),
+      .pair_tr_precursor_tap (pair_tr_precursor_tap),
+      .pair_tr_postcursor_tap(pair_tr_postcursor_tap),
+      .top_tr_training       (top_tr_training),
+      .seq_tr_mode           (seq_tr_mode),
+      .seq_tr_reinit         (seq_tr_reinit),
+      .reg_tr_config         (reg_tr_config),
+      .reg_tr_phase_init     (reg_tr_phase_init),
+      .reg_tr_phase_load     (reg_tr_phase_load),
+      .tr_top_phase          (tr_top_phase),
+      .tr_reg_phase          (tr_reg_phase),
+      .tr_reg_freq           (tr_reg_freq),
+      .tr_reg_slip_forward   (tr_reg_slip_forward),
+      .tr_reg_slip_backward  (tr_reg_slip_backward),
+      .tr_reg_limit          (tr_reg_limit),
+      .tr_reg_freq_clamp     (tr_reg_freq_clamp)
   );
 
   initial begin
@@ -111,6 +120,8 @@ module bgt_timing_tb;
   int residual_in[NUM_PAIRS][LANES];
   int decision_in[NUM_PAIRS][LANES];
   int first_tap_in[NUM_PAIRS];
+  int precursor_tap_in[NUM_PAIRS];
+  int postcursor_tap_in[NUM_PAIRS];
   bit training_in;
   timing_mode_e mode_in;
   bit reinit_in;
@@ -138,6 +149,11 @@ module bgt_timing_tb;
   int clamp_zero_count;
   int above_limit_count;
   int clamp_inward_count;
+  int zero_weight_count;
+  int half_weight_count;
+  int full_weight_count;
+  int freq_tie_count;
+  int coast_tie_count;
   longint phase_before;
   longint freq_before;
 
@@ -154,6 +170,8 @@ module bgt_timing_tb;
   endfunction
 
   function automatic int random_decision(bit training_levels);
+    if (random_range(1, 100) <= stimulus.zero_percent) return 0;
+    if (stimulus.peak_decisions) return ($urandom_range(1, 0) == 0) ? -2 : 2;
     if (training_levels) return 2 * random_range(-1, 1);
     return random_range(-2, 2);
   endfunction
@@ -230,26 +248,27 @@ module bgt_timing_tb;
     end
   endfunction
 
-  // First DFE tap of one pair: an LMS-like walk with rare jumps, any value, or the bound
-  function automatic int next_first_tap(int p);
-    int value = first_tap_in[p];
+  // One tap: an LMS-like walk with rare jumps, any value, or the bound of the given sign
+  function automatic int next_tap(int value, int bound, int extreme);
     case (stimulus.tap_style)
       TAP_ZERO: value = 0;
       TAP_STEADY: begin
-        if ($urandom_range(199, 0) == 0) value = random_range(-TAP_MAX, TAP_MAX);
+        if ($urandom_range(199, 0) == 0) value = random_range(-bound, bound);
         else value += random_range(-2, 2);
       end
-      TAP_RANDOM: value = random_range(-TAP_MAX, TAP_MAX);
-      default: value = -extreme_sign * TAP_MAX;
+      TAP_RANDOM: value = random_range(-bound, bound);
+      default: value = extreme * bound;
     endcase
-    if (value > TAP_MAX) value = TAP_MAX;
-    if (value < -TAP_MAX) value = -TAP_MAX;
+    if (value > bound) value = bound;
+    if (value < -bound) value = -bound;
     return value;
   endfunction
 
   function automatic void make_inputs();
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      first_tap_in[p] = next_first_tap(p);
+      first_tap_in[p] = next_tap(first_tap_in[p], TAP_MAX, -extreme_sign);
+      precursor_tap_in[p] = next_tap(precursor_tap_in[p], FFE_TAP_MAX, extreme_sign);
+      postcursor_tap_in[p] = next_tap(postcursor_tap_in[p], FFE_TAP_MAX, -extreme_sign);
       for (int l = 0; l < LANES; l++) begin
         decision_in[p][l] = random_decision(stimulus.training_levels);
         if (stimulus.residual_style == RESIDUAL_RAILS) begin
@@ -292,6 +311,8 @@ module bgt_timing_tb;
         pair_tr_decision[p][l] = pam_code_t'(decision_in[p][l]);
       end
       pair_tr_first_tap[p] = dfe_tap_t'(first_tap_in[p]);
+      pair_tr_precursor_tap[p] = FFE_USED_W'(precursor_tap_in[p]);
+      pair_tr_postcursor_tap[p] = FFE_USED_W'(postcursor_tap_in[p]);
     end
     top_tr_training = training_in;
     seq_tr_mode = mode_in;
@@ -314,6 +335,12 @@ module bgt_timing_tb;
       $display("        first taps %0d %0d %0d %0d, pairs %b, FREQ_LIMIT %0d", first_tap_in[0],
                first_tap_in[1], first_tap_in[2], first_tap_in[3], config_value.pairs,
                config_value.freq_limit);
+      $display(
+          "        FFE taps 3 and 5 %0d %0d, %0d %0d, %0d %0d, %0d %0d, weights %0d %0d %0d %0d",
+          precursor_tap_in[0], postcursor_tap_in[0], precursor_tap_in[1], postcursor_tap_in[1],
+          precursor_tap_in[2], postcursor_tap_in[2], precursor_tap_in[3], postcursor_tap_in[3],
+          reference.weight[0], reference.weight[1], reference.weight[2], reference.weight[3]);
+      $display("        I before the step %0d", freq_before);
     end
   endfunction
 
@@ -335,6 +362,7 @@ module bgt_timing_tb;
     int gain_kp;
     bit running = (mode_in == TIMING_ACQUIRE || mode_in == TIMING_TRACK);
     longint limit_value = longint'(config_value.freq_limit);
+    bit moving = !reinit_in && !load_in && mode_in != TIMING_HOLD;
     longint freq_magnitude = (freq_before < 0) ? -freq_before : freq_before;
     longint next_magnitude = (reference.freq < 0) ? -reference.freq : reference.freq;
     mode_count[int'(mode_in)]++;
@@ -348,14 +376,22 @@ module bgt_timing_tb;
     if (reference.freq_clamp && reference.freq < 0) clamp_low_count++;
     if (magnitude > longint'(detector_peak)) detector_peak = int'(magnitude);
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (first_tap_in[p] == 0) continue;
+      if (reference.tap_term[p] == 0) continue;
       if (config_value.pairs[p]) used_tap_count++;
       else masked_tap_count++;
+      if (!config_value.pairs[p]) continue;
+      if (reference.weight[p] == 0) zero_weight_count++;
+      else if (reference.weight[p] == WEIGHT_MAX) full_weight_count++;
+      else if (reference.weight[p] <= 4) half_weight_count++;
+    end
+    if (moving && (freq_before & 255) == 128) begin
+      freq_tie_count++;
+      if (mode_in == TIMING_COAST) coast_tie_count++;
     end
     tap_sum_high_count += int'(reference.tap_sum == longint'(TAP_SUM_MAX));
     tap_sum_low_count += int'(reference.tap_sum == -longint'(TAP_SUM_MAX));
     clamp_zero_count += int'(reference.freq_clamp && limit_value == 0);
-    if (running && !reinit_in && freq_magnitude > limit_value) begin
+    if (running && !reinit_in && freq_magnitude > 256 * limit_value) begin
       above_limit_count++;
       if (reference.freq_clamp && next_magnitude < freq_magnitude) clamp_inward_count++;
     end
@@ -387,8 +423,8 @@ module bgt_timing_tb;
     drive_inputs();
     phase_before = reference.phase;
     freq_before  = reference.freq;
-    reference.step(residual_in, decision_in, first_tap_in, training_in, mode_in, reinit_in, load_in,
-                   phase_init_in, config_value);
+    reference.step(residual_in, decision_in, first_tap_in, precursor_tap_in, postcursor_tap_in,
+                   training_in, mode_in, reinit_in, load_in, phase_init_in, config_value);
     count_cycle();
     cycle++;
   endtask
@@ -397,13 +433,18 @@ module bgt_timing_tb;
     repeat (count) run_cycle();
   endtask
 
-  // Drive one directed cycle with zero symbols
-  task automatic run_directed(timing_mode_e mode, bit reinit = 0, bit load = 0, int phase_init = 0);
+  // Drive one directed cycle with zero symbols, so that the taps have no weight
+  task automatic run_directed(timing_mode_e mode, bit reinit = 0, bit load = 0, int phase_init = 0,
+                              bit random_taps = 0);
     foreach (residual_in[p, l]) begin
       residual_in[p][l] = 0;
       decision_in[p][l] = 0;
     end
-    foreach (first_tap_in[p]) first_tap_in[p] = 0;
+    foreach (first_tap_in[p]) begin
+      first_tap_in[p] = random_taps ? random_range(-TAP_MAX, TAP_MAX) : 0;
+      precursor_tap_in[p] = random_taps ? random_range(-FFE_TAP_MAX, FFE_TAP_MAX) : 0;
+      postcursor_tap_in[p] = random_taps ? random_range(-FFE_TAP_MAX, FFE_TAP_MAX) : 0;
+    end
     training_in = 0;
     mode_in = mode;
     reinit_in = reinit;
@@ -437,6 +478,8 @@ module bgt_timing_tb;
     stimulus.residual_style = residual_style;
     stimulus.noise = noise;
     stimulus.tap_style = TAP_STEADY;
+    stimulus.zero_percent = 0;
+    stimulus.peak_decisions = 0;
     stimulus.training_levels = 0;
     stimulus.mode_style = mode_style;
     stimulus.fixed_mode = fixed_mode;
@@ -470,6 +513,11 @@ module bgt_timing_tb;
     clamp_zero_count = 0;
     above_limit_count = 0;
     clamp_inward_count = 0;
+    zero_weight_count = 0;
+    half_weight_count = 0;
+    full_weight_count = 0;
+    freq_tie_count = 0;
+    coast_tie_count = 0;
   endfunction
 
   task automatic begin_test(string name, int seed);
@@ -478,7 +526,11 @@ module bgt_timing_tb;
     test_checks = 0;
     void'($urandom(seed));
     clear_coverage();
-    foreach (first_tap_in[p]) first_tap_in[p] = 0;
+    foreach (first_tap_in[p]) begin
+      first_tap_in[p] = 0;
+      precursor_tap_in[p] = 0;
+      postcursor_tap_in[p] = 0;
+    end
     $display("test %s: seed %0d", name, seed);
     config_value = default_config();
     set_stimulus(RESIDUAL_LEVELS, 64, MODE_FIXED);
@@ -504,6 +556,9 @@ module bgt_timing_tb;
         "  first taps %0d used %0d masked, Q at +-%0d in %0d and %0d cycles, %0d clamps at limit 0, %0d updates above the limit (%0d clamped inward)",
         used_tap_count, masked_tap_count, TAP_SUM_MAX, tap_sum_high_count, tap_sum_low_count,
         clamp_zero_count, above_limit_count, clamp_inward_count);
+    $display(
+        "  weights of the used tap terms: %0d zero, %0d up to 4, %0d at 8; I on a half phase LSB in %0d cycles (%0d in coast)",
+        zero_weight_count, half_weight_count, full_weight_count, freq_tie_count, coast_tie_count);
     if (test_errors == 0 && test_checks > 0) begin
       tests_passed++;
       $display("PASS  %s (%0d checks)", test_name, test_checks);
@@ -597,7 +652,7 @@ module bgt_timing_tb;
     end_test();
   endtask
 
-  // First DFE taps of any value, in and out of TIMING_PAIRS
+  // First DFE taps and FFE taps 3 and 5 of any value, in and out of TIMING_PAIRS
   task automatic test_first_tap_random();
     begin_test("first_tap_random", 19);
     set_stimulus(RESIDUAL_FULL, 0, MODE_RUNS, TIMING_TRACK, 1, 1);
@@ -607,9 +662,63 @@ module bgt_timing_tb;
     set_stimulus(RESIDUAL_LEVELS, 64, MODE_RUNS, TIMING_TRACK, 1, 1);
     stimulus.random_config = 1;
     stimulus.run_length = 200;
+    stimulus.zero_percent = 30;
     run_cycles(3000);
     require(used_tap_count > 1000 && masked_tap_count > 1000, "taps in and out of the mask");
     require(clamp_high_count > 0 && clamp_low_count > 0, "frequency clamps at both limits");
+    require(zero_weight_count > 100 && half_weight_count > 1000 && full_weight_count > 1000,
+            "tap terms with weights 0, up to 4 and 8");
+    end_test();
+  endtask
+
+  // Decisions that are often 0, so that whole pairs or one of the two weights drop out of Q
+  task automatic test_tap_weights();
+    begin_test("tap_weights", 22);
+    set_stimulus(RESIDUAL_LEVELS, 100, MODE_RUNS, TIMING_TRACK, 1, 1);
+    stimulus.tap_style = TAP_RANDOM;
+    stimulus.random_config = 1;
+    for (int round = 0; round < 6; round++) begin
+      stimulus.zero_percent = 20 * round;
+      stimulus.training_levels = (round % 2) == 1;
+      run_cycles(1000);
+    end
+
+    // Every decision 0: D = -TARGET whatever the taps
+    stimulus.zero_percent = 100;
+    run_cycles(1000);
+    require(zero_weight_count > 2000, "tap terms of zero weight");
+    require(half_weight_count > 2000 && full_weight_count > 500, "tap terms of nonzero weight");
+    end_test();
+  endtask
+
+  // I on half a phase LSB, held in COAST, with random taps that zero decisions leave unused
+  task automatic test_coast_rounding();
+    int targets[10] = '{1, -1, 3, -3, 5, -7, 255, -255, TARGET_MAX, -TARGET_MAX - 1};
+    begin_test("coast_rounding", 23);
+    config_value.freq_limit = TIMING_LIMIT_W'(FREQ_LIMIT_MAX);
+    config_value.ki_acquire = TIMING_GAIN_W'(1);
+    foreach (targets[index]) begin
+      config_value.kp_acquire = TIMING_GAIN_W'(random_range(0, GAIN_MAX));
+      config_value.target[0]  = TIMING_TARGET_W'(targets[index]);
+      run_directed(TIMING_HOLD, 1, 0, random_range(0, CODES - 1), 1);
+      run_directed(TIMING_ACQUIRE, 0, 0, 0, 1);
+      repeat (20) run_directed(TIMING_COAST, 0, 0, 0, 1);
+      repeat (3) run_directed(TIMING_HOLD, 0, 0, 0, 1);
+    end
+
+    // Integral gains above 8 leave any pattern in the low byte of I
+    set_stimulus(RESIDUAL_LEVELS, 200, MODE_RUNS, TIMING_TRACK, 1, 1);
+    stimulus.tap_style  = TAP_RANDOM;
+    stimulus.run_length = 20;
+    for (int round = 0; round < 20; round++) begin
+      config_value = random_config();
+      config_value.ki_acquire = TIMING_GAIN_W'(random_range(8, 20));
+      config_value.ki_track = TIMING_GAIN_W'(random_range(8, 20));
+      config_value.freq_limit = TIMING_LIMIT_W'(FREQ_LIMIT_MAX);
+      run_cycles(500);
+    end
+    require(coast_tie_count >= 150, "COAST with I on half a phase LSB");
+    require(freq_tie_count > coast_tie_count, "ACQUIRE and TRACK with I on half a phase LSB");
     end_test();
   endtask
 
@@ -618,6 +727,7 @@ module bgt_timing_tb;
     begin_test("first_tap_extremes", 20);
     set_stimulus(RESIDUAL_ZERO, 0, MODE_RANDOM, TIMING_TRACK, 1, 1);
     stimulus.tap_style = TAP_EXTREME;
+    stimulus.peak_decisions = 1;
     for (int round = 0; round < 8; round++) begin
       extreme_sign = (round % 2 == 0) ? 1 : -1;
       config_value = random_config();
@@ -637,7 +747,7 @@ module bgt_timing_tb;
       run_cycles(500);
     end
     require(tap_sum_high_count > 100 && tap_sum_low_count > 100, "Q at both extremes");
-    require(detector_peak > 191000, "detector with Q near its bound");
+    require(detector_peak > 349000, "detector with Q near its bound");
     end_test();
   endtask
 
@@ -669,7 +779,7 @@ module bgt_timing_tb;
       stimulus.fixed_mode = TIMING_HOLD;
       run_cycles(5);
       magnitude = (reference.freq < 0) ? -reference.freq : reference.freq;
-      config_value.freq_limit = TIMING_LIMIT_W'(random_range(0, int'(magnitude) - 1));
+      config_value.freq_limit = TIMING_LIMIT_W'(random_range(0, int'(magnitude / 256) - 1));
       stimulus.fixed_mode = TIMING_COAST;
       run_cycles(30);
       if (round % 4 >= 2) config_value.target[0] = -config_value.target[0];
@@ -792,6 +902,8 @@ module bgt_timing_tb;
     test_first_tap_random();
     test_first_tap_extremes();
     test_freq_limit();
+    test_tap_weights();
+    test_coast_rounding();
     test_phase_wrap();
     test_reset_in_traffic();
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
