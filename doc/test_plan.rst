@@ -238,10 +238,11 @@ step shift, clamps at both limits, loads meeting updates and enable toggling.
 
 ``dv/unit/timing`` checks ``bgt_timing`` every cycle against a serial loop
 written from the specification: the command, ``PHI``, ``I`` and the four
-events, with random residuals, decisions, first DFE taps, modes,
-reinitializations and loads, wraps in both directions that land exactly on a
-code boundary, ``Q`` at both extremes, both clamps of ``I`` at random limits,
-limit 0, a limit lowered under ``|I|``, and reset in traffic.
+events, with random residuals, decisions, first DFE taps and FFE taps 3 and
+5, modes, reinitializations and loads, wraps in both directions that land
+exactly on a code boundary, ``Q`` at both extremes, tap terms of weight 0,
+partial weights, ties of ``rnde(I, 8)`` in COAST, both clamps of ``I`` at
+random limits, limit 0, a limit lowered under ``|I|``, and reset in traffic.
 
 Mutants
 -------
