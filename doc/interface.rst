@@ -266,7 +266,9 @@ state except the two cases in `Wait states`_.
      - [4:0] MASK: bit 0 echo, 1 NEXT, 2 FFE, 3 DFE, 4 gain trim;
        [5] AGC: gain loop on; [6] AGC_DOWN_ONLY;
        [8] RESIDUAL: echo and NEXT adapt from the residual instead of the
-       slicer error; [10:9] TIMING_MODE: 0 HOLD, 1 ACQUIRE, 2 TRACK, 3 COAST;
+       slicer error; [10:9] TIMING_MODE: 0 HOLD, 1 ACQUIRE, 2 TRACK, 3 COAST
+       (forced to COAST on an overload hold-off or a failing pair as the
+       specification states);
        [31] SOFTWARE: these fields and ADAPT_STEP replace the schedule's
    * - 0x074
      - ADAPT_STEP

@@ -675,9 +675,11 @@ and ADAPT_STEP) gives:
   ``c`` (see `Control`_), and RESIDUAL, the echo and NEXT error source,
 * the timing mode of cycle ``c``, forced to HOLD for the leader, to COAST
   when the mode is ACQUIRE or TRACK and the overload hold-off of any pair in
-  TIMING_PAIRS is active, and to COAST when the mode is TRACK and any pair in
-  TIMING_PAIRS is failing in cycle ``c`` (see `Loc_rcvr_status`_), so that the
-  loop keeps its frequency while the decisions may not follow the partner,
+  TIMING_PAIRS is active, and to COAST when the mode is TRACK, the phase is
+  SILENT, TRAINING or DATA, and any pair in both TIMING_PAIRS and
+  STATUS_PAIRS is failing in cycle ``c`` (see `Loc_rcvr_status`_), so that the
+  loop keeps its frequency while the decisions may not follow the partner.
+  These rules apply in software mode as well,
 * the gain loop mode: off, on (AGC set), or down only (AGC and AGC_DOWN_ONLY
   set),
 * STATUS_HOLD, which keeps Loc_rcvr_status as it is, except where it is
@@ -805,7 +807,11 @@ current phase at its first step. In SILENT the coefficients are kept. In
 TRAINING every unfrozen coefficient is reinitialized as well, whatever
 CTRL.WARM_RESTART says, because the filters that failed to train are then
 better started afresh. Training therefore retries at maxwait intervals and never
-stops, and a replug in DATA counts no expiry.
+stops, and a replug in DATA counts no expiry. Note that a maxwait restart in
+TRAINING keeps ``PHI`` and ``I``, and no step of the follower's TRAINING
+schedule acquires. A follower whose timing has lost the partner in TRAINING
+stays failing, so its loop keeps coasting, and it recovers only through IDLE,
+which PHY control enters when its own link timer expires.
 
 Restarts
 ~~~~~~~~
@@ -857,7 +863,12 @@ gives it. It is the FFE's own state, so only the phase can balance it, and it
 falls through zero by about 100 to 130 units per code near the phase of best
 SNR. The loop therefore locks where the FFE taps next to the main tap balance
 the first precursor at the slicer input, and a nonzero TARGET moves that point
-by about ``32 * TARGET / SCALE`` units of the tap term summed over the pairs.
+so that the tap term ``c_p[P+1] - c_p[P-1]`` summed over the pairs settles
+near ``-32 * TARGET / SCALE``. The slope and this offset assume a main tap of
+1.0 (``c_p[P] = 4096``) and scale with it, and the main tap must be positive,
+because a negative one reverses the sign of the tap term. Note that a nonzero
+TARGET still acts when the decisions are all zero, so with the partner silent
+it winds ``I`` toward its limit until the status drops. TARGET is 0 at reset.
 Every term of ``Q`` is weighted by the square of the decision that ``z`` pairs
 it with, so ``D`` falls to ``-TARGET`` when the decisions are all zero, for
 example when the partner goes silent. A positive ``D`` means that the sampling
