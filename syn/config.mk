@@ -46,6 +46,12 @@ export SYNTH_ARGS = -noabc
 # instance of the largest canceller filter maps in a few minutes.
 export SYNTH_HIERARCHICAL = 1
 
+# Map against the slow corner
+# The platform maps against the typical library by default, so ABC sized
+# paths that meet 16 ns there and miss it at the slow corner, where setup is
+# signed off.
+export LIB_FILES = $(SLOW_LIB_FILES)
+
 # Corners
 # Time at the slow corner (1.08 V, 125 C) for setup and at the fast corner
 # (1.32 V, -40 C) for hold. The 0.2 ns hold margin covers the skew that the
