@@ -561,11 +561,11 @@ task automatic coast_rounding_cases();
 endtask
 
 // Follower in SILENT with pair 2 failing on MSE: ACQUIRE until cycle 29, then TRACK
-function automatic void load_failing_pair(bgt_ref_model model, int timing_pairs);
+function automatic void load_failing_pair(bgt_ref_model model, int timing_pairs, int status_pairs);
   unity_gain(model);
   model.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
   model.set_register(30, ADDR_ADAPT_CTRL, 'h8000_0400);
-  model.set_register(0, ADDR_AVERAGE, (timing_pairs << 20) | 'h0001_0000);
+  model.set_register(0, ADDR_AVERAGE, (timing_pairs << 20) | (status_pairs << 16));
   model.set_register(0, ADDR_SIGNAL_PAM5, 0);
   model.set_register(0, ADDR_SIGNAL_TRAINING, 0);
   model.set_register(0, ADDR_TIMING_TARGET, 'hFC18_FC18);
@@ -578,10 +578,20 @@ function automatic void relax_status(bgt_ref_model model);
   model.set_register(0, ADDR_SIGNAL_TRAINING, 0);
 endfunction
 
-// TRACK coasts while a pair in TIMING_PAIRS is failing, ACQUIRE does not
+// Software TRACK from cycle 1 after one ACQUIRE update, so that I = 8000 with D = 1000
+function automatic void load_early_track(bgt_ref_model model);
+  model.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  model.set_register(1, ADDR_ADAPT_CTRL, 'h8000_0400);
+  model.set_register(0, ADDR_TIMING_TARGET, 'hFC18_FC18);
+endfunction
+
+// TRACK coasts while a pair in TIMING_PAIRS and STATUS_PAIRS is failing outside IDLE
 task automatic failing_coast_cases();
   bgt_ref_model in_mask = new();
   bgt_ref_model out_of_mask = new();
+  bgt_ref_model not_counted = new();
+  bgt_ref_model idle_track = new();
+  bgt_ref_model silent_track = new();
   bgt_ref_model relaxed = new();
   bgt_ref_model tracking = new();
   phase_change_t phases[$];
@@ -592,8 +602,8 @@ task automatic failing_coast_cases();
   phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_SILENT)};
   constant_input(events, words, 40);
 
-  // Pair 2 fails with A_mse = 128**2 * 256, pair 0 alone counts for the status
-  load_failing_pair(in_mask, 'hF);
+  // Pair 2 fails with A_mse = 128**2 * 256 and counts for the status with pair 0
+  load_failing_pair(in_mask, 'hF, 'h5);
   expect_value("ACQUIRE step with a failing timing pair", 8000, freq_step(
                in_mask, phases, events, 28));
   expect_value("TIMING_FREQ kept in the forced COAST", 240000, int'(read_at(
@@ -602,11 +612,36 @@ task automatic failing_coast_cases();
                ));
 
   // Pair 2 outside TIMING_PAIRS: TRACK runs with I += 125, and PHI += 938 + 2000 from I = 240250
-  load_failing_pair(out_of_mask, 'hB);
+  load_failing_pair(out_of_mask, 'hB, 'h1);
   expect_value("TRACK step with the failing pair outside the mask", 125, freq_step(
                out_of_mask, phases, events, 31));
   expect_value("TRACK phase step with the failing pair outside the mask", 2938, phase_step(
                out_of_mask, phases, events, 32));
+
+  // Pair 2 in TIMING_PAIRS but not in STATUS_PAIRS: its tap term is 0, so the same steps
+  load_failing_pair(not_counted, 'hF, 'h1);
+  expect_value("TRACK step with the failing pair outside STATUS_PAIRS", 125, freq_step(
+               not_counted, phases, events, 31));
+  expect_value("TRACK phase step with the failing pair outside STATUS_PAIRS", 2938, phase_step(
+               not_counted, phases, events, 32));
+
+  // Every pair fails on its reset averages, which IDLE ignores: I += 125, PHI += 32 + 2000
+  phases = '{phase_from(0, PHASE_IDLE)};
+  events = '{};
+  load_early_track(idle_track);
+  expect_value("TRACK step in IDLE after reset", 125, freq_step(idle_track, phases, events, 1));
+  expect_value("TRACK phase step in IDLE after reset", 2032, phase_step(
+               idle_track, phases, events, 2));
+
+  // SILENT on the port from cycle 0 is held from cycle 1 and coasts: I stays 8000, PHI += 31
+  phases = '{phase_from(0, PHASE_SILENT)};
+  load_early_track(silent_track);
+  expect_value("TIMING_FREQ step of TRACK in SILENT after reset", 0, freq_step(
+               silent_track, phases, events, 1));
+  expect_value("TIMING_FREQ kept in SILENT after reset", 8000, int'(read_at(
+               silent_track, phases, events, 3, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE step of TRACK in SILENT after reset", 31, phase_step(
+               silent_track, phases, events, 3));
 
   // Step 3 of the follower coasts from its reset value, and tracks with the former value
   phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_TRAINING)};

@@ -162,12 +162,14 @@ class bgt_ref_seq;
       if (holdoff[pair] && timing_pairs[pair]) coast = 1;
     end
 
-    // Failing pairs of this cycle, which also stop the loop in TRACK
+    // Failing pairs of this cycle
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       bit overloaded = fires(holdoff_run[pair], holdoff[pair], overload_hold);
       failing[pair] = average_mse[pair] > mse_fail || average_signal[pair] < signal_min ||
           overloaded;
-      if (failing[pair] && timing_pairs[pair]) failing_timing_pair = 1;
+      if (!idle && failing[pair] && timing_pairs[pair] && status_pairs[pair]) begin
+        failing_timing_pair = 1;
+      end
     end
 
     // Adaptation control
