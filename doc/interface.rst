@@ -532,7 +532,7 @@ reset schedule:
      - 0x0008_0163
      - 0x0000_0108
    * - 12
-     - 0x0020_011F
+     - 0x0020_011B
      - 0x0084_1508
    * - 13
      - 0x0020_001F

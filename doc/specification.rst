@@ -1053,7 +1053,7 @@ gain trim.
      - 8
    * - 12
      - leader TRAINING
-     - FFE, DFE, gain trim, and echo, NEXT from the residual
+     - DFE, gain trim, and echo, NEXT from the residual
      - 8, 8, 5, 8, 8
      - hold
      -
@@ -1089,8 +1089,14 @@ the slicer error with the status still held. The interface document
 gives the register words.
 
 In step 12 the echo and NEXT cancellers keep adapting from the residual while
-the gain trim, FFE and DFE acquire, so that they follow the change of the FFE
-output that the gain trim makes. The cancellers' time constant at shift 8 is
+the gain trim and DFE acquire, so that they follow the change of the FFE
+output that the gain trim makes. The FFE is held in step 12 and starts in step
+13. Where the leader's fixed phase puts two nearly equal samples at the pulse
+peak, the eye is closed at the start of the step, and an FFE that adapts on
+decisions that do not yet follow the partner falls into a state of least
+output power (the taps next to the main tap near -0.45, the gain trim at its
+limit) from which it does not recover. The DFE's first tap opens such an eye
+before the FFE moves. The cancellers' time constant at shift 8 is
 shorter than the gain trim's at shift 8, because the residual error is larger
 than the slicer error during acquisition. The estimates are not scaled with the
 gain trim.
