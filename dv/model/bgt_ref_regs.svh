@@ -75,7 +75,7 @@ localparam int unsigned STEP_CTRL_RESET[SCHED_STEPS] = '{
     'h0020_0103,
     'h0010_1103,
     'h0008_0163,
-    'h0020_011F,
+    'h0020_011B,
     'h0020_001F,
     'h0000_201F,
     'h0000_241F
