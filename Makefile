@@ -55,7 +55,7 @@ syn_netlist = $(SYN_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
 SYN_NETLISTS = $(foreach block,$(SYN_BLOCKS),$(call syn_netlist,$(block)))
 SYN_SLOW_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
-.PHONY: all lint elab test mutants mutants_unit synth clean
+.PHONY: all lint elab test formal mutants mutants_unit synth clean
 
 all: lint elab test
 
@@ -130,6 +130,12 @@ test:
 	done; \
 	echo "test: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# SymbiYosys proofs of dv/formal, two at a time
+FORMAL_JOBS ?= 2
+
+formal:
+	@python3 dv/scripts/bgt_formal.py --build $(BUILD_ABS)/formal --jobs $(FORMAL_JOBS)
 
 # Mutants: every row, or the rows caught by a unit testbench
 MUTANT_TABLE := dv/mutants/mutants.tsv
