@@ -121,7 +121,8 @@ def result_of(proof, logfile):
 
 def run_proof(proof, build_dir):
     workdir = os.path.join(build_dir, proof["name"].replace(" ", "_"))
-    command = ["sby", "-f", "-d", workdir, proof["file"]]
+    # Let sby run one solver at a time, so that the jobs limit counts processes
+    command = ["sby", "-j", "1", "-f", "-d", workdir, proof["file"]]
     if proof["task"]:
         command.append(proof["task"])
     start = time.time()
