@@ -4,11 +4,10 @@ order
 
 [options]
 mode prove
-order: depth 10
+depth 10
 
 [engines]
-mapping: abc pdr
-order: smtbmc yices
+smtbmc yices
 
 [script]
 mapping: read_slang -F rtl/common/bgt_common.f -F rtl/dfe/bgt_dfe.f bgt_deskew_formal.sv --top bgt_deskew_formal

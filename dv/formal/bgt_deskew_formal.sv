@@ -16,6 +16,8 @@ module bgt_deskew_formal
   localparam int HISTORY = MAX_DELAY + LANES;
   localparam int FILL_CYCLES = MAX_DELAY / 2 + 2;
   localparam int FILL_W = $clog2(FILL_CYCLES + 1);
+  localparam int HELD_MAX = (MAX_DELAY + 1) / 2;
+  localparam int HELD_W = $clog2(HELD_MAX + 1);
 
   typedef struct packed {
     soft_symbol_t soft_value;
@@ -38,6 +40,9 @@ module bgt_deskew_formal
   deskew_t delay_before_last;
   soft_symbol_t label_last;
   logic stream_valid;
+  symbol_t [MAX_DELAY-1:0] sent;
+  logic [HELD_W-1:0] delay_held;
+  logic [HELD_W-1:0] held_at_change;
 
   initial reset_done = 1'b0;
 
@@ -124,12 +129,41 @@ module bgt_deskew_formal
     end
   end
 
+  // Keep the symbols sent, newest first, and how long the delay had been held
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent <= '0;
+      delay_held <= '0;
+      held_at_change <= '0;
+    end else begin
+      sent <= {sent[MAX_DELAY-3:0], observed[0], observed[1]};
+      held_at_change <= delay_held;
+      if (reg_dsk_delay != delay_last) begin
+        delay_held <= '0;
+      end else if (delay_held < HELD_W'(HELD_MAX)) begin
+        delay_held <= delay_held + 1'b1;
+      end
+    end
+  end
+
   assign stream_valid = LABELLED && (cycles_out_of_reset == FILL_W'(FILL_CYCLES));
 
   // Check every symbol against the reference, across any change of the delay
   always_ff @(posedge clk) begin
     if (reset_done && rst_n) begin
       a_symbol : assert (observed == expected);
+    end
+  end
+
+  // Repeat the last r symbols sent when a held delay rises by r
+  for (genvar r = 1; r <= MAX_DELAY; r++) begin : g_raise
+    for (genvar l = 0; l < LANES && l < r; l++) begin : g_lane
+      always_ff @(posedge clk) begin
+        if (reset_done && rst_n && int'(delay_last) == int'(delay_before_last) + r &&
+            held_at_change >= HELD_W'((r + 1) / 2)) begin
+          a_repeat : assert (observed[l] == sent[r-1-l]);
+        end
+      end
     end
   end
 

@@ -3,24 +3,33 @@
 module bgt_regs_checker
   import bgt_pkg::*;
 (
-    input logic                                                           clk,
-    input logic                                                           rst_n,
-    input logic                                                           psel,
-    input logic                                                           penable,
-    input logic                                                           pwrite,
-    input logic         [APB_ADDR_W-1:0]                                  paddr,
-    input logic         [APB_DATA_W-1:0]                                  pwdata,
-    input logic         [APB_STRB_W-1:0]                                  pstrb,
-    input logic         [APB_DATA_W-1:0]                                  prdata,
-    input logic                                                           pready,
-    input logic                                                           pslverr,
-    input logic                                                           phs_reg_illegal,
-    input port_events_t                                                   top_reg_events,
-    input pair_events_t [ NUM_PAIRS-1:0]                                  pair_reg_events,
-    input logic         [ NUM_PAIRS-1:0][COEF_SLOTS-1:0][COEF_DATA_W-1:0] pair_reg_coef_rdata,
-    input logic         [APB_DATA_W-1:0]                                  coef_rdata,
-    input coef_req_t                                                      reg_pair_coef_req,
-    input pair_config_t [ NUM_PAIRS-1:0]                                  reg_pair_config
+    input logic                                                              clk,
+    input logic                                                              rst_n,
+    input logic                                                              psel,
+    input logic                                                              penable,
+    input logic                                                              pwrite,
+    input logic           [ APB_ADDR_W-1:0]                                  paddr,
+    input logic           [ APB_DATA_W-1:0]                                  pwdata,
+    input logic           [ APB_STRB_W-1:0]                                  pstrb,
+    input logic           [ APB_DATA_W-1:0]                                  prdata,
+    input logic                                                              pready,
+    input logic                                                              pslverr,
+    input logic                                                              phs_reg_illegal,
+    input port_events_t                                                      top_reg_events,
+    input pair_events_t   [  NUM_PAIRS-1:0]                                  pair_reg_events,
+    input logic           [  NUM_PAIRS-1:0][COEF_SLOTS-1:0][COEF_DATA_W-1:0] pair_reg_coef_rdata,
+    input logic           [ APB_DATA_W-1:0]                                  coef_rdata,
+    input coef_req_t                                                         reg_pair_coef_req,
+    input pair_config_t   [  NUM_PAIRS-1:0]                                  reg_pair_config,
+    input port_config_t                                                      reg_top_port_config,
+    input coef_init_t                                                        reg_pair_coef_init,
+    input seq_config_t                                                       reg_seq_config,
+    input sched_step_t    [SCHED_STEPS-1:0]                                  reg_seq_sched,
+    input timing_config_t                                                    reg_tr_config,
+    input agc_config_t                                                       reg_agc_config,
+    input logic                                                              reg_seq_retrain,
+    input logic                                                              reg_tr_phase_load,
+    input logic                                                              reg_agc_gain_load
 );
 
   localparam int WORD_LSB = 2;
@@ -132,6 +141,7 @@ module bgt_regs_checker
   endfunction
 
   logic                                             edge_seen;
+  logic        [                               1:0] wait_cycles;
   logic                                             apb_setup;
   logic                                             apb_access;
   logic                                             apb_wait;
@@ -258,6 +268,15 @@ module bgt_regs_checker
   assign write_done = apb_complete && pwrite && !error_expected;
   assign read_done = apb_complete && !pwrite && !error_expected;
   assign command_issued = write_done && (word_addr == ADDR_COEF_CMD) && command_starts;
+
+  // Count the wait states of a transfer
+  always @(posedge clk) begin
+    if (!rst_n || !apb_wait) begin
+      wait_cycles <= '0;
+    end else if (wait_cycles != '1) begin
+      wait_cycles <= wait_cycles + 1'b1;
+    end
+  end
 
   // Record COEF_ADDR, COEF_WDATA and the command cycles
   always @(posedge clk) begin
@@ -408,6 +427,10 @@ module bgt_regs_checker
   a_wait_while_busy :
   assert property (edge_seen && apb_access && wait_allowed && busy_expected |-> !pready);
 
+  // Complete every transfer after two wait states at most
+  a_wait_bound :
+  assert property (edge_seen |-> wait_cycles <= 2'd2);
+
   // Answer nothing in reset
   a_ready_low_in_reset :
   assert property (disable iff (1'b0) edge_seen && !rst_n |-> !pready);
@@ -452,6 +475,28 @@ module bgt_regs_checker
   a_counter_read :
   assert property (edge_seen && read_done && counter_addressed |-> int'(prdata) == count_expected);
 
+  // Change no register after a cycle without a successful write
+  a_config_stable :
+  assert property (edge_seen && !write_done |=> $stable(
+      reg_top_port_config
+  ) && $stable(
+      reg_pair_config
+  ) && $stable(
+      reg_pair_coef_init
+  ) && $stable(
+      reg_seq_config
+  ) && $stable(
+      reg_seq_sched
+  ) && $stable(
+      reg_tr_config
+  ) && $stable(
+      reg_agc_config
+  ));
+
+  a_no_pulse :
+  assert property (edge_seen && !write_done |=>
+                   !reg_seq_retrain && !reg_tr_phase_load && !reg_agc_gain_load);
+
   // Keep stored delays in range
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
     a_deskew_max :
@@ -478,5 +523,14 @@ bind bgt_apb_regs bgt_regs_checker u_regs_checker (
     .pair_reg_coef_rdata(pair_reg_coef_rdata),
     .coef_rdata         (coef_rdata),
     .reg_pair_coef_req  (reg_pair_coef_req),
-    .reg_pair_config    (reg_pair_config)
+    .reg_pair_config    (reg_pair_config),
+    .reg_top_port_config(reg_top_port_config),
+    .reg_pair_coef_init (reg_pair_coef_init),
+    .reg_seq_config     (reg_seq_config),
+    .reg_seq_sched      (reg_seq_sched),
+    .reg_tr_config      (reg_tr_config),
+    .reg_agc_config     (reg_agc_config),
+    .reg_seq_retrain    (reg_seq_retrain),
+    .reg_tr_phase_load  (reg_tr_phase_load),
+    .reg_agc_gain_load  (reg_agc_gain_load)
 );

@@ -48,6 +48,11 @@ module bgt_regs_counter_checker
   a_clear_keeps_events :
   assert property (edge_seen && regs_cnt_clear |=> int'(cnt_regs_count) == $past(events_now));
 
+  // Hold the top value until a clear
+  a_saturate :
+  assert property (edge_seen && !regs_cnt_clear && cnt_regs_count == WIDTH'(COUNT_MAX) |=>
+                   cnt_regs_count == WIDTH'(COUNT_MAX));
+
   // Start from zero after reset
   a_reset_zero :
   assert property (edge_seen && $rose(rst_n) |-> cnt_regs_count == '0);

@@ -26,6 +26,10 @@ module bgt_timing_checker
   localparam longint FREQ_MAX = (64'sd1 << (TIMING_FREQ_W - 1)) - 1;
   localparam longint DETECTOR_BOUND = 64'sd1 << (DETECTOR_W - 1);
   localparam afe_phase_t PHASE_LAST = '1;
+  localparam int HALF_TURN = 1 << (AFE_PHASE_W - 1);
+  localparam int TURN_W = 8;
+  localparam int POSITION_W = TURN_W + AFE_PHASE_W;
+  localparam int SETTLE_W = $clog2(HALF_TURN + 1);
 
   soft_symbol_t [NUM_PAIRS-1:0] residual_last;
   pam_code_t [NUM_PAIRS-1:0] decision_last;
@@ -40,6 +44,16 @@ module bgt_timing_checker
   logic [TIMING_PHASE_W-1:0] phase_expected;
   afe_phase_t phase_gap;
   logic [TIMING_PHASE_W-1:0] phase_init;
+  afe_phase_t phase_target;
+  afe_phase_t target_last;
+  afe_phase_t distance;
+  logic history_valid;
+  logic target_stable;
+  logic [SETTLE_W-1:0] settle_cycles;
+  logic [TURN_W-1:0] turns;
+  logic [TURN_W-1:0] turns_now;
+  logic [POSITION_W-1:0] position;
+  logic [POSITION_W-1:0] position_now;
 
   // Keep the odd symbol of the previous cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,8 +118,37 @@ module bgt_timing_checker
   end
 
   assign phase_step = tr_top_phase - phase_last;
-  assign phase_gap  = tr_reg_phase[TIMING_PHASE_W-1-:AFE_PHASE_W] - tr_top_phase;
+  assign phase_target = tr_reg_phase[TIMING_PHASE_W-1-:AFE_PHASE_W];
+  assign phase_gap = phase_target - tr_top_phase;
   assign phase_init = {reg_tr_phase_init, TIMING_FRAC'(0)};
+
+  // Unwrap the command and count the slips into whole turns
+  assign turns_now = turns + TURN_W'(tr_reg_slip_forward) - TURN_W'(tr_reg_slip_backward);
+  assign position_now = position + POSITION_W'(signed'(phase_step));
+
+  // Count the cycles for which the integer phase has not moved
+  assign target_stable = history_valid && (phase_target == target_last);
+  assign distance = (phase_gap > afe_phase_t'(HALF_TURN)) ? -phase_gap : phase_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_valid <= 1'b0;
+      target_last <= '0;
+      settle_cycles <= '0;
+      turns <= '0;
+      position <= '0;
+    end else begin
+      history_valid <= 1'b1;
+      target_last <= phase_target;
+      turns <= turns_now;
+      position <= position_now;
+      if (!target_stable) begin
+        settle_cycles <= '0;
+      end else if (settle_cycles < SETTLE_W'(HALF_TURN)) begin
+        settle_cycles <= settle_cycles + 1'b1;
+      end
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
@@ -140,6 +183,22 @@ module bgt_timing_checker
 
   a_command_still :
   assert property (phase_gap == '0 |=> $stable(tr_top_phase));
+
+  a_command_up :
+  assert property (phase_gap != '0 && phase_gap <= afe_phase_t'(HALF_TURN) |=>
+                   phase_step == afe_phase_t'(1));
+
+  a_command_down :
+  assert property (phase_gap > afe_phase_t'(HALF_TURN) |=> phase_step == PHASE_LAST);
+
+  // Count every wrap as one slip
+  a_slip_turns :
+  assert property (position_now == {turns_now, tr_top_phase});
+
+  // Close the distance to a held phase by one code in every cycle
+  a_settle :
+  assert property (!target_stable || phase_gap == '0 ||
+                   int'(distance) + int'(settle_cycles) < HALF_TURN);
 
   a_limit_event :
   assert property (tr_reg_limit == $past(
