@@ -242,6 +242,110 @@ events, with random residuals, decisions, modes, reinitializations and loads,
 wraps in both directions that land exactly on a code boundary, both clamps of
 ``I`` and reset in traffic.
 
+Formal proofs
+-------------
+
+The SymbiYosys proofs in ``dv/formal`` cover what simulation misses most
+easily: ordering, symbols lost or repeated, wraps that must be counted once,
+and progress within a bound. Each proof has a harness that instantiates the
+unit with free inputs, starts every trace in reset and lets reset assert again
+at any time. The properties are immediate assertions in the harness, and each
+has a concurrent twin in the unit's bound checker, so it is also checked in
+every simulation that builds that checker.
+
+You run every proof with ``make formal``. It runs two at a time, gives each
+150 s, and prints one PASS or FAIL line per proof with its engine and time.
+A proof passes only when its log ends in ``DONE (PASS)`` with the line of its
+method (``successful proof by k-induction``). A missing tool, a time-out, an
+undecided induction or a log without that line is a failure. The whole run
+takes under a minute on two cores.
+
+Every proof is unbounded. The depth below is the induction depth, and the base
+case covers the same number of cycles from reset.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Checker twin
+     - Engine, depth
+     - Size and assumptions
+   * - ``deskew mapping``
+     - every output lane carries the input symbol that the delay held in the
+       previous cycle names, across any change of the delay and with odd
+       delays. When a delay held for at least ``(r + 1) / 2`` cycles rises by
+       ``r``, the last ``r`` symbols sent are sent again.
+     - ``a_symbol``, ``a_repeat``
+     - smtbmc yices, 10
+     - full size, delay 0 to 8 (the register block clamps it)
+   * - ``deskew order``
+     - with each input symbol labelled with its index, both lanes and
+       successive cycles carry consecutive labels while the delay is held,
+       and a change from ``k`` to ``k'`` moves the next label by
+       ``1 + k - k'``, so every symbol leaves once and in order
+     - ``a_symbol``, ``a_repeat``
+     - smtbmc yices, 10
+     - full size, labels modulo 4096
+   * - ``timing_command``
+     - the command steps by at most one code, up when the gap to ``PHI`` is 1
+       to 64 and down when it is 65 to 127, and the limit event follows the
+       gap. Each slip event matches a wrap of the command, and the command
+       unwrapped by the counted slips equals the command stepped one code at
+       a time. While ``PHI`` is held, the distance to it falls by one code in
+       every cycle, so the command reaches it within 64 cycles.
+     - ``a_command_step``, ``a_command_up``, ``a_command_down``,
+       ``a_slip_forward``, ``a_slip_backward``, ``a_limit_event``,
+       ``a_slip_turns``, ``a_settle``
+     - smtbmc yices, 3
+     - full fraction width, ``PHI`` cut loose from the loop (any value in any
+       cycle)
+   * - ``regs_counter lanes``, ``regs_counter single``
+     - the count equals the number of events since the last clear, the
+       clearing cycle included, stopped at 65535. It never falls without a
+       clear and holds 65535 until a clear.
+     - ``a_count_step``, ``a_no_wrap``, ``a_clear_keeps_events``,
+       ``a_saturate``
+     - smtbmc yices, 2
+     - 16 bits, two events and one event per cycle
+   * - ``apb``
+     - ``pready`` is low in reset. ``pslverr`` is high only in the last cycle
+       of a transfer, and ``prdata`` is zero for writes and failed transfers.
+       A transfer waits only for a COEF_RDATA read or a COEF_CMD write while
+       BUSY, and never more than two cycles. A cycle without a successful
+       write changes no configuration output, and no load, retrain or
+       coefficient request follows it.
+     - ``a_ready_low_in_reset``, ``a_error_on_completion``,
+       ``a_prdata_zero``, ``a_wait_allowed``, ``a_wait_while_busy``,
+       ``a_wait_bound``, ``a_config_stable``, ``a_no_pulse``,
+       ``a_request_read``, ``a_request_load``
+     - smtbmc yices, 6
+     - full register block behind ``bgt_reset_sync``, requester assumed to
+       follow the APB4 rules
+   * - ``dfe range``
+     - every stored DFE tap stays in its range, so every used tap is within
+       -8191 to 8191, with loads, reinitializations and LMS updates
+     - ``a_stored_range``, ``a_used_rounding``
+     - smtbmc yices, 2
+     - 5 taps
+   * - ``dfe lookahead``
+     - soft symbols, decisions, errors, saturation flags and residuals of
+       ``bgt_dfe_slicer`` equal those of a serial DFE that decides symbol by
+       symbol
+     - ``a_soft``, ``a_decision``, ``a_error``, ``a_sat_flag``,
+       ``a_residual``
+     - smtbmc bitwuzla, 6
+     - 5 taps, used taps cut loose within -8191 to 8191 (the range that
+       ``dfe range`` proves)
+
+Note the limits of the DFE proof. The serial reference reuses the design's
+rounding, saturation and slicer (``bgt_dfe_candidate``), and it forms the terms
+that the specification reads in the early cycle one cycle ahead, as the
+specification groups the sum. The proof therefore shows the candidate
+selection, the chaining of the two symbols and the alignment of taps and
+decisions, and the unit testbench and the checker cover the serial sum at full
+width.
+
 Mutants
 -------
 

@@ -76,14 +76,15 @@ ports, the AFE contract and the registers.
 ## Getting started
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
-and SciPy, and for synthesis the OpenROAD flow scripts in `$FLOW_HOME` with the
-ihp-sg13g2 platform.
+and SciPy, SymbiYosys with yices and bitwuzla for the proofs, and for synthesis
+the OpenROAD flow scripts in `$FLOW_HOME` with the ihp-sg13g2 platform.
 
 | Command | What it does |
 |---|---|
 | `make test` | unit and top-level tests against the reference model |
 | `make lint` | Verilator `-Wall` and slang on the whole design and every unit |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of the deskew, phase command, event counter, APB slave and DFE lookahead |
 | `make synth` | synthesis of the full design for IHP SG13G2 and timing at the slow corner |
 | `make -C dv long` | the top-level tests with long traffic and the full SER run |
 | `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its test |
@@ -154,7 +155,7 @@ loop +4.87 ns of setup slack.
 | The 10**6-symbol SER run under `make -C dv long` and the long start-up runs were not run | time; the short SER run in `make test` passes |
 | The start-up, convergence and SER targets for the follower and at 50 and 100 m are not met | see the first two rows |
 | The complete design, with the LMS engines and the start-up units, is not synthesized yet, so its cell count and worst path are unknown | a hierarchical run on the design with the LMS engines ran for over two and a half hours on a loaded machine without finishing; the new units were synthesized alone (see Measured results) |
-| `make pnr`, coverage and formal targets are not built | they follow once the start-up works |
+| `make pnr` and coverage targets are not built | they follow once the start-up works |
 | 25 of the 30 mutants in `dv/mutants/mutants.tsv` need a full testbench build each, so only the 5 caught by the timing unit testbench run in CI (`make mutants_unit`); `make mutants` runs them all but was not run in full | a testbench build takes 10 to 25 minutes |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
