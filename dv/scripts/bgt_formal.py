@@ -137,6 +137,13 @@ def run_proof(proof, build_dir):
         process.wait()
         return proof, False, "no result within %d s" % TIME_LIMIT, time.time() - start, workdir
     passed, detail = result_of(proof, os.path.join(workdir, "logfile.txt"))
+
+    # Refuse a proof whose cut point no longer names a wire
+    design_log = os.path.join(workdir, "model", "design.log")
+    if passed and os.path.exists(design_log):
+        with open(design_log) as handle:
+            if re.search(r"Selection .* did not match", handle.read()):
+                passed, detail = False, "a script selection matched nothing"
     return proof, passed, detail, time.time() - start, workdir
 
 
