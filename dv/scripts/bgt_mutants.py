@@ -115,13 +115,27 @@ def draw(args):
     print(f"draw: {len(picked)} rows added to {args.table}; set the catching test of each before any run")
 
 
+def find_line(text, old, recorded):
+    # Prefer the recorded line, else the nearest line that holds the old text
+    index = recorded - 1
+    if 0 <= index < len(text) and old in text[index]:
+        return index
+    hits = [number for number, line in enumerate(text) if old in line]
+    if not hits:
+        return None
+    return min(hits, key=lambda number: (abs(number - index), number))
+
+
 def apply_mutant(row, copy):
     path = os.path.join(copy, row["file"])
     with open(path) as source:
         text = source.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(text) or row["old"] not in text[index]:
+    index = find_line(text, row["old"], int(row["line"]))
+    if index is None:
+        print(f"mutant {row['id']}: old text not found in {row['file']}, line gone", flush=True)
         return False
+    moved = "" if index + 1 == int(row["line"]) else f" (recorded at line {row['line']})"
+    print(f"mutant {row['id']}: applied at {row['file']}:{index + 1}{moved}", flush=True)
     text[index] = text[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as target:
         target.write("\n".join(text))
