@@ -26,9 +26,15 @@ LMS_DATA_CYCLES ?= 32768
 LONG_LMS_DATA_CYCLES := 131072
 SOURCES := $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f model/*.sv model/*.svh tb/*.sv tb/*.svh tb/*.f tests/*.sv tests/*.svh)
 
-VERILATOR_FLAGS := --binary --build -j 0 --timing --assert \
+# Build parallelism, extra Verilator options and make variables of the C++ build
+BUILD_JOBS ?= 0
+EXTRA_VERILATOR_FLAGS ?=
+MODEL_MAKEFLAGS ?=
+
+VERILATOR_FLAGS := --binary --build -j $(BUILD_JOBS) --timing --assert \
   --x-initial unique --x-assign unique --timescale 1ns/1ps \
-  --top-module bgt_tb_top -Wno-fatal -Mdir $(OBJ_DIR)
+  --top-module bgt_tb_top -Wno-fatal -Mdir $(OBJ_DIR) \
+  $(EXTRA_VERILATOR_FLAGS) $(addprefix -MAKEFLAGS ,$(MODEL_MAKEFLAGS))
 
 CHANNELS := 0m 50m 100m edge ser
 DESIGNS := 0m 50m 100m 0m_fs edge ser

@@ -2,6 +2,7 @@
 # Bourget-DSP mutant draw and run
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -142,27 +143,44 @@ def apply_mutant(row, copy):
     return True
 
 
-def run_test(test, copy, build, timeout):
-    if test.startswith("top:"):
-        name = test.split(":", 1)[1]
-        listing = os.path.join(build, "one_test.txt")
-        with open(listing, "w") as handle:
-            handle.write(f"{name} {seed_of(copy, name)}\n")
-        command = f"make -C dv build channels BUILD_DIR={build}/dv JOBS=2 && python3 dv/scripts/bgt_run_tests.py " \
-                  f"--binary {build}/dv/obj/Vbgt_tb_top --list {listing} --known /dev/null --jobs 1 " \
-                  f"--log-dir {build}/logs --timeout {timeout} +CHANNEL_DIR={build}/dv/channels"
-    else:
-        command = f"make -C dv/unit/{test.split(':', 1)[1]} test BUILD_DIR={build}/unit"
-    with open(os.path.join(build, "run.log"), "w") as log:
+def run_logged(command, cwd, log_path, timeout, env=None):
+    with open(log_path, "w") as log:
         try:
-            status = subprocess.run(command, shell=True, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout * 4).returncode
+            return subprocess.run(command, shell=True, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout, env=env).returncode
         except subprocess.TimeoutExpired:
-            return "timeout"
-    text = open(os.path.join(build, "run.log")).read()
-    if "build: failed" in text or "%Error" in text and "passed," not in text:
+            return None
+
+
+def run_unit(row, copy, build, timeout):
+    log_path = os.path.join(build, "run.log")
+    command = f"make -C dv/unit/{row['test'].split(':', 1)[1]} test BUILD_DIR={build}/unit"
+    status = run_logged(command, copy, log_path, timeout * 4)
+    if status is None:
+        return "timeout"
+    text = open(log_path).read()
+    if "build: failed" in text or "build failed" in text or "%Error" in text and "passed," not in text:
         return "no build"
     return "survived" if status == 0 else "killed"
+
+
+def prove_equivalent(row, copy, build, timeout):
+    # Compare the unit with and without the fault, with the top-level file list on both sides
+    module = row["test"].split(":", 1)[1]
+    config = os.path.join(build, "equiv.eqy")
+    with open(config, "w") as handle:
+        for side, tree in (("gold", REPO), ("gate", copy)):
+            handle.write(f"[{side}]\nread_slang -D SYNTHESIS --top {module} -F {tree}/rtl/top/bgt_top.f\n"
+                         f"prep -top {module}\n\n")
+        handle.write("[strategy sat]\nuse sat\ndepth 10\n")
+    log_path = os.path.join(build, "run.log")
+    status = run_logged(f"eqy -f -j 2 -d {build}/eqy {config}", build, log_path, timeout * 4)
+    if status is None:
+        return "timeout"
+    text = open(log_path).read()
+    if "ERROR" in text and "Successfully proved" not in text:
+        return "not proven" if os.path.isdir(os.path.join(build, "eqy", "partitions")) else "no build"
+    return "equivalent" if status == 0 and "Successfully proved" in text else "not proven"
 
 
 def seed_of(copy, name):
@@ -174,31 +192,195 @@ def seed_of(copy, name):
     return "1"
 
 
+class TopBench:
+    """One fixed copy and object folder for every top-level build, so that ccache hits across rows"""
+
+    def __init__(self, args, root):
+        self.root = root
+        self.work = os.path.join(root, "work")
+        self.copy = os.path.join(self.work, "repo")
+        self.build = os.path.join(self.work, "dv")
+        self.timeout = args.timeout
+        self.build_timeout = args.build_timeout
+        self.make_flags = args.model_makeflags
+        self.verilator_flags = args.verilator_flags
+        self.build_jobs = args.build_jobs
+        self.env = dict(os.environ)
+        if "OBJCACHE=ccache" in self.make_flags.split():
+            self.env.setdefault("CCACHE_DIR", os.path.join(root, "ccache"))
+            self.env.setdefault("CCACHE_SLOPPINESS",
+                                "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+            self.env.setdefault("CCACHE_MAXSIZE", "20G")
+
+    def refresh(self):
+        shutil.rmtree(self.copy, ignore_errors=True)
+        shutil.copytree(REPO, self.copy, ignore=shutil.ignore_patterns("build", ".git"))
+
+    def make_channels(self):
+        log_path = os.path.join(self.work, "channels.log")
+        status = run_logged(f"make -C dv channels BUILD_DIR={self.build} CHANNEL_JOBS=2", self.copy, log_path,
+                            self.build_timeout, self.env)
+        return status == 0
+
+    def compile(self, log_path):
+        # Build from an empty object folder, so every object comes from the compiler or the cache
+        shutil.rmtree(os.path.join(self.build, "obj"), ignore_errors=True)
+        command = f"make -C dv build BUILD_DIR={self.build} BUILD_JOBS={self.build_jobs} " \
+                  f"EXTRA_VERILATOR_FLAGS='{self.verilator_flags}' MODEL_MAKEFLAGS='{self.make_flags}'"
+        start = time.time()
+        status = run_logged(command, self.copy, log_path, self.build_timeout, self.env)
+        seconds = time.time() - start
+        if status is None:
+            return "timeout", seconds
+        binary = os.path.join(self.build, "obj", "Vbgt_tb_top")
+        if status != 0 or not os.access(binary, os.X_OK):
+            return "no build", seconds
+        return "built", seconds
+
+    def keep_binary(self, target):
+        shutil.copy2(os.path.join(self.build, "obj", "Vbgt_tb_top"), target)
+
+    def run_test(self, name, binary, folder):
+        listing = os.path.join(folder, f"{name}.txt")
+        with open(listing, "w") as handle:
+            handle.write(f"{name} {seed_of(self.copy, name)}\n")
+        log_path = os.path.join(folder, f"{name}.run.log")
+        command = f"python3 dv/scripts/bgt_run_tests.py --binary {binary} --list {listing} --known /dev/null " \
+                  f"--jobs 1 --log-dir {folder}/logs --timeout {self.timeout} " \
+                  f"+CHANNEL_DIR={self.build}/channels"
+        start = time.time()
+        status = run_logged(command, REPO, log_path, self.timeout * 2)
+        seconds = time.time() - start
+        text = open(log_path).read()
+        if status is None or "killed after" in text:
+            return "timeout", seconds
+        if "no simulator binary" in text or not re.search(r"^\d+ passed, \d+ failed", text, re.M):
+            return "no run", seconds
+        return ("passed" if status == 0 else "failed"), seconds
+
+
+def cache_stats(env):
+    result = subprocess.run(["ccache", "--print-stats"], capture_output=True, text=True, env=env)
+    stats = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    return int(stats.get("direct_cache_hit", 0)) + int(stats.get("preprocessed_cache_hit", 0)), \
+        int(stats.get("cache_miss", 0))
+
+
+def build_top(bench, label, log_path):
+    uses_cache = "OBJCACHE=ccache" in bench.make_flags.split()
+    if uses_cache:
+        subprocess.run(["ccache", "--zero-stats"], capture_output=True, env=bench.env)
+    outcome, seconds = bench.compile(log_path)
+    note = ""
+    if uses_cache:
+        hits, misses = cache_stats(bench.env)
+        note = f", ccache {hits} hits, {misses} misses"
+    print(f"{label}: build {outcome} in {seconds:.0f} s{note}", flush=True)
+    return outcome, seconds
+
+
 def run(args):
     rows = read_table(args.table)
     if args.ids:
         wanted = {int(item) for item in args.ids.split(",")}
         rows = [row for row in rows if int(row["id"]) in wanted]
     if args.unit_only:
-        rows = [row for row in rows if row["test"].startswith("unit:")]
-    print(f"mutants: running {len(rows)} rows of {args.table}", flush=True)
+        rows = [row for row in rows if not row["test"].startswith("top:")]
+    root = os.path.abspath(args.build_dir)
+    os.makedirs(root, exist_ok=True)
+    print(f"mutants: running {len(rows)} rows of {args.table} in {root}", flush=True)
     results = {}
-    for row in rows:
-        build = os.path.join(REPO, "build", "mutants", row["id"])
+    times = {}
+
+    # Unit rows, each in its own copy
+    for row in [row for row in rows if not row["test"].startswith("top:")]:
+        build = os.path.join(root, row["id"])
         copy = os.path.join(build, "repo")
         shutil.rmtree(build, ignore_errors=True)
         os.makedirs(build)
         shutil.copytree(REPO, copy, ignore=shutil.ignore_patterns("build", ".git"))
         start = time.time()
-        outcome = run_test(row["test"], copy, build, args.timeout) if apply_mutant(row, copy) else "line gone"
+        check = prove_equivalent if row["test"].startswith("eqy:") else run_unit
+        outcome = check(row, copy, build, args.timeout) if apply_mutant(row, copy) else "line gone"
         results[row["id"]] = outcome
-        print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {outcome} "
-              f"({time.time() - start:.0f} s)", flush=True)
-    killed = sum(outcome == "killed" for outcome in results.values())
+        times[row["id"]] = f"{time.time() - start:.0f} s"
+        print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {outcome} ({times[row['id']]})",
+              flush=True)
+
+    top_rows = [row for row in rows if row["test"].startswith("top:")]
+    if top_rows:
+        run_top_rows(args, root, top_rows, results, times)
+
+    # Record the outcome of every row
+    with open(os.path.join(root, "results.tsv"), "w") as table:
+        table.write("id\ttest\toutcome\ttime\n")
+        for row in rows:
+            table.write(f"{row['id']}\t{row['test']}\t{results[row['id']]}\t{times[row['id']]}\n")
+    killed = sum(outcome in ("killed", "equivalent") for outcome in results.values())
     other = len(results) - killed
-    print(f"mutants: {killed} killed, {other} not killed")
+    print(f"mutants: {killed} killed or proven equivalent, {other} not")
     print(f"{killed} passed, {other} failed")
     return 0 if other == 0 else 1
+
+
+def run_top_rows(args, root, rows, results, times):
+    bench = TopBench(args, root)
+    if "OBJCACHE=ccache" in bench.make_flags.split() and not shutil.which("ccache"):
+        print("mutants: ccache is not on PATH, so no top-level row can run")
+        for row in rows:
+            results[row["id"]], times[row["id"]] = "no build", "0 s"
+        return
+
+    # Check that every catching test passes on the unmutated design
+    bench.refresh()
+    tests = sorted({row["test"].split(":", 1)[1] for row in rows})
+    baseline = os.path.join(root, "baseline")
+    shutil.rmtree(baseline, ignore_errors=True)
+    os.makedirs(baseline)
+    print("mutants: generating the channels", flush=True)
+    channels_made = bench.make_channels()
+    outcome, _ = build_top(bench, "baseline", os.path.join(baseline, "build.log"))
+    good = set()
+    if channels_made and outcome == "built":
+        bench.keep_binary(os.path.join(baseline, "Vbgt_tb_top"))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.test_jobs) as pool:
+            futures = {pool.submit(bench.run_test, name, os.path.join(baseline, "Vbgt_tb_top"), baseline): name
+                       for name in tests}
+            for future in concurrent.futures.as_completed(futures):
+                test_outcome, seconds = future.result()
+                print(f"baseline: {futures[future]} {test_outcome} in {seconds:.0f} s", flush=True)
+                if test_outcome == "passed":
+                    good.add(futures[future])
+    else:
+        print(f"baseline: channels {'made' if channels_made else 'failed'}, build {outcome}", flush=True)
+
+    # Build and test each row in turn
+    for row in rows:
+        name = row["test"].split(":", 1)[1]
+        folder = os.path.join(root, row["id"])
+        shutil.rmtree(folder, ignore_errors=True)
+        os.makedirs(folder)
+        if name not in good:
+            results[row["id"]], times[row["id"]] = "test fails unmutated", "0 s"
+            print(f"mutant {row['id']}: {name} does not pass on the unmutated design, not run", flush=True)
+            continue
+        bench.refresh()
+        if not apply_mutant(row, bench.copy):
+            results[row["id"]], times[row["id"]] = "line gone", "0 s"
+            continue
+        outcome, build_seconds = build_top(bench, f"mutant {row['id']}", os.path.join(folder, "build.log"))
+        if outcome == "built":
+            binary = os.path.join(folder, "Vbgt_tb_top")
+            bench.keep_binary(binary)
+            test_outcome, seconds = bench.run_test(name, binary, folder)
+            os.remove(binary)
+            outcome = {"passed": "survived", "failed": "killed"}.get(test_outcome, test_outcome)
+            times[row["id"]] = f"{build_seconds:.0f} s build, {seconds:.0f} s test"
+        else:
+            times[row["id"]] = f"{build_seconds:.0f} s build"
+        results[row["id"]] = outcome
+        print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {outcome} ({times[row['id']]})",
+              flush=True)
 
 
 def main():
@@ -213,6 +395,12 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--unit-only", action="store_true")
+    run_parser.add_argument("--build-dir", default=os.path.join(REPO, "build", "mutants"))
+    run_parser.add_argument("--build-timeout", type=int, default=5400)
+    run_parser.add_argument("--build-jobs", type=int, default=2)
+    run_parser.add_argument("--test-jobs", type=int, default=2)
+    run_parser.add_argument("--model-makeflags", default="OBJCACHE=ccache")
+    run_parser.add_argument("--verilator-flags", default="--output-groups 0")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
