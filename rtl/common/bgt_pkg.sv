@@ -248,7 +248,8 @@ package bgt_pkg;
   localparam int TIMING_GAIN_W = 5;
   localparam int TIMING_SCALE_W = 5;
   localparam int TIMING_TARGET_W = 16;
-  localparam int DETECTOR_SUM_W = 18;
+  localparam int TIMING_LIMIT_W = TIMING_FREQ_W - 1;
+  localparam int DETECTOR_SUM_W = 19;
   localparam int DETECTOR_W = 19;
 
   typedef struct packed {
@@ -258,6 +259,7 @@ package bgt_pkg;
     logic [TIMING_GAIN_W-1:0]               ki_track;
     logic [1:0][TIMING_SCALE_W-1:0]         scale;
     logic signed [1:0][TIMING_TARGET_W-1:0] target;
+    logic [TIMING_LIMIT_W-1:0]              freq_limit;
     logic [NUM_PAIRS-1:0]                   pairs;
   } timing_config_t;
 
@@ -317,6 +319,7 @@ package bgt_pkg;
   typedef logic signed [FFE_OUT_W-1:0] ffe_out_t;
   typedef logic signed [EC_EST_W-1:0] ec_estimate_t;
   typedef logic signed [NEXT_EST_W-1:0] next_estimate_t;
+  typedef logic signed [DFE_USED_W-1:0] dfe_tap_t;
   typedef logic [AFE_PHASE_W-1:0] afe_phase_t;
   typedef logic [AFE_GAIN_W-1:0] afe_gain_t;
   typedef logic [DESKEW_W-1:0] deskew_t;

@@ -21,6 +21,7 @@ module bgt_dfe_checker
     input pam_code_t      [      LANES-1:0]                 dfe_dsk_decision,
     input slicer_error_t  [      LANES-1:0]                 dfe_lms_error,
     input soft_symbol_t   [      LANES-1:0]                 dfe_lms_residual,
+    input dfe_tap_t                                         dfe_tr_first_tap,
     input logic           [      LANES-1:0]                 dfe_reg_sat,
     input logic                                             reg_dfe_adapt_enable,
     input step_t                                            reg_dfe_adapt_step,
@@ -392,6 +393,13 @@ module bgt_dfe_checker
   ));
 
   // Check the reset state
+  // Export the first tap as the bank holds it in this cycle
+  a_first_tap_export :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      longint'(dfe_tr_first_tap) == (longint'($signed(
+      bank_lms_coef_stored[0]
+  )) >>> DFE_DROP));
+
   a_reset_state :
   assert property (@(posedge clk) !rst_n |=> dfe_dsk_decision == '0 && dfe_dsk_soft == '0 &&
       dfe_lms_error == '0 && dfe_lms_residual == '0 && dfe_reg_sat == '0 && dfe_reg_clamp == '0);
@@ -413,6 +421,7 @@ bind bgt_dfe_slicer bgt_dfe_checker #(
     .dfe_dsk_decision    (dfe_dsk_decision),
     .dfe_lms_error       (dfe_lms_error),
     .dfe_lms_residual    (dfe_lms_residual),
+    .dfe_tr_first_tap    (dfe_tr_first_tap),
     .dfe_reg_sat         (dfe_reg_sat),
     .reg_dfe_adapt_enable(reg_dfe_adapt_enable),
     .reg_dfe_adapt_step  (reg_dfe_adapt_step),

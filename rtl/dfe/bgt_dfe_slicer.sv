@@ -17,6 +17,7 @@ module bgt_dfe_slicer
     output pam_code_t      [      LANES-1:0] dfe_dsk_decision,
     output slicer_error_t  [      LANES-1:0] dfe_lms_error,
     output soft_symbol_t   [      LANES-1:0] dfe_lms_residual,
+    output dfe_tap_t                         dfe_tr_first_tap,
     output logic           [      LANES-1:0] dfe_reg_sat,
     input  logic                             reg_dfe_adapt_enable,
     input  step_t                            reg_dfe_adapt_step,
@@ -147,6 +148,11 @@ module bgt_dfe_slicer
 
   // Number the taps from 1
   assign tap_used = bank_dfe_coef_used;
+
+  // Share the first tap with the timing detector
+  // It is the flop output, so the detector of cycle c sees every update written up to the end
+  // of cycle c - 1, the same value that the LMS update of that cycle reads.
+  assign dfe_tr_first_tap = tap_used[1];
 
   // Flatten the held decisions, newest first
   assign held_decision[0] = decision_s2[ODD];

@@ -38,6 +38,7 @@ module bgt_regs_config
   reg_word_t timing_gain_word;
   reg_word_t timing_target_word;
   reg_word_t timing_scale_word;
+  reg_word_t timing_limit_word;
   reg_word_t agc_ctrl_word;
   reg_word_t agc_band_word;
   reg_word_t sched_start_word;
@@ -109,6 +110,7 @@ module bgt_regs_config
       timing_gain_word   <= TIMING_GAIN_RESET;
       timing_target_word <= TIMING_TARGET_RESET;
       timing_scale_word  <= TIMING_SCALE_RESET;
+      timing_limit_word  <= TIMING_LIMIT_RESET;
       agc_ctrl_word      <= AGC_CTRL_RESET;
       agc_band_word      <= AGC_BAND_RESET;
       sched_start_word   <= SCHED_START_RESET;
@@ -135,6 +137,7 @@ module bgt_regs_config
         SEL_TIMING_GAIN: timing_gain_word <= apb_cfg_wdata & TIMING_GAIN_BITS;
         SEL_TIMING_TARGET: timing_target_word <= apb_cfg_wdata & TIMING_TARGET_BITS;
         SEL_TIMING_SCALE: timing_scale_word <= apb_cfg_wdata & TIMING_SCALE_BITS;
+        SEL_TIMING_LIMIT: timing_limit_word <= apb_cfg_wdata & TIMING_LIMIT_BITS;
         SEL_AGC_CTRL: agc_ctrl_word <= apb_cfg_wdata & AGC_CTRL_BITS;
         SEL_AGC_BAND: agc_band_word <= apb_cfg_wdata & AGC_BAND_BITS;
         SEL_SCHED_START: sched_start_word <= apb_cfg_wdata & SCHED_START_BITS;
@@ -241,6 +244,7 @@ module bgt_regs_config
   assign reg_tr_config.scale[1] = timing_scale_word[TIMING_SET_SCALE_LSB+:TIMING_SCALE_W];
   assign reg_tr_config.target[0] = timing_target_word[0+:TIMING_TARGET_W];
   assign reg_tr_config.target[1] = timing_target_word[TIMING_SET_TARGET_LSB+:TIMING_TARGET_W];
+  assign reg_tr_config.freq_limit = timing_limit_word[TIMING_FREQ_LIMIT_LSB+:TIMING_LIMIT_W];
   assign reg_tr_config.pairs = average_word[AVERAGE_TIMING_PAIRS_LSB+:NUM_PAIRS];
 
   // Gain loop settings
@@ -266,6 +270,7 @@ module bgt_regs_config
       SEL_TIMING_GAIN: cfg_apb_rdata = timing_gain_word;
       SEL_TIMING_TARGET: cfg_apb_rdata = timing_target_word;
       SEL_TIMING_SCALE: cfg_apb_rdata = timing_scale_word;
+      SEL_TIMING_LIMIT: cfg_apb_rdata = timing_limit_word;
       SEL_AGC_CTRL: cfg_apb_rdata = agc_ctrl_word;
       SEL_AGC_BAND: cfg_apb_rdata = agc_band_word;
       SEL_SCHED_START: cfg_apb_rdata = sched_start_word;

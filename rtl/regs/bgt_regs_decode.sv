@@ -62,6 +62,7 @@ module bgt_regs_decode
       ADDR_TIMING_SCALE: dec_regs_decode.select = SEL_TIMING_SCALE;
       ADDR_TIMING_PHASE: dec_regs_decode.select = SEL_TIMING_PHASE;
       ADDR_TIMING_FREQ: dec_regs_decode.select = SEL_TIMING_FREQ;
+      ADDR_TIMING_LIMIT: dec_regs_decode.select = SEL_TIMING_LIMIT;
       ADDR_AGC_CTRL: dec_regs_decode.select = SEL_AGC_CTRL;
       ADDR_AGC_BAND: dec_regs_decode.select = SEL_AGC_BAND;
       ADDR_SCHED_START: dec_regs_decode.select = SEL_SCHED_START;

@@ -46,7 +46,7 @@ module bgt_regs_map_checker
   } rw_entry_t;
 
   localparam int WORD_LSB = 2;
-  localparam int FIXED_WORDS = 27;
+  localparam int FIXED_WORDS = 28;
   localparam int RW_WORDS = FIXED_WORDS + 2 * SCHED_STEPS;
   localparam int FFE_INIT_MAX = 524255;
   localparam int GAIN_INIT_MAX = 1048567;
@@ -71,6 +71,7 @@ module bgt_regs_map_checker
   localparam addr_t ADDR_TIMING_SCALE = 'h108;
   localparam addr_t ADDR_TIMING_PHASE = 'h10C;
   localparam addr_t ADDR_TIMING_FREQ = 'h110;
+  localparam addr_t ADDR_TIMING_LIMIT = 'h114;
   localparam addr_t ADDR_MSE = 'h0C0;
   localparam addr_t ADDR_SIGNAL = 'h0D0;
   localparam addr_t ADDR_RESIDUAL = 'h0E0;
@@ -105,6 +106,7 @@ module bgt_regs_map_checker
       '{ADDR_TIMING_GAIN, 32'h0005_9CA4, 32'h000F_FFFF},
       '{ADDR_TIMING_TARGET, 32'h0000_0000, 32'hFFFF_FFFF},
       '{ADDR_TIMING_SCALE, 32'h0000_1010, 32'h0000_1F1F},
+      '{ADDR_TIMING_LIMIT, 32'h0000_1000, 32'h007F_FFFF},
       '{ADDR_AGC_CTRL, 32'h0000_1008, 32'h0000_FF0F},
       '{ADDR_AGC_BAND, 32'h0140_00A0, 32'h03FF_03FF},
       '{ADDR_SCHED_START, 32'h0F8F_0F30, 32'h0FFF_0FFF},
@@ -315,6 +317,7 @@ module bgt_regs_map_checker
   word_t timing_gain_held;
   word_t timing_target_held;
   word_t timing_scale_held;
+  word_t timing_limit_held;
   word_t agc_ctrl_held;
   word_t agc_band_held;
   word_t sched_start_held;
@@ -346,6 +349,7 @@ module bgt_regs_map_checker
     timing_gain_held = held(ADDR_TIMING_GAIN);
     timing_target_held = held(ADDR_TIMING_TARGET);
     timing_scale_held = held(ADDR_TIMING_SCALE);
+    timing_limit_held = held(ADDR_TIMING_LIMIT);
     agc_ctrl_held = held(ADDR_AGC_CTRL);
     agc_band_held = held(ADDR_AGC_BAND);
     sched_start_held = held(ADDR_SCHED_START);
@@ -502,6 +506,7 @@ module bgt_regs_map_checker
                    (reg_tr_config.scale[1] == timing_scale_held[12:8]) &&
                    (reg_tr_config.target[0] == timing_target_held[15:0]) &&
                    (reg_tr_config.target[1] == timing_target_held[31:16]) &&
+                   (reg_tr_config.freq_limit == timing_limit_held[22:0]) &&
                    (reg_tr_config.pairs == average_held[23:20]));
 
   a_agc_config :

@@ -54,6 +54,7 @@ package bgt_regs_pkg;
   localparam reg_addr_t ADDR_TIMING_SCALE = 12'h108;
   localparam reg_addr_t ADDR_TIMING_PHASE = 12'h10C;
   localparam reg_addr_t ADDR_TIMING_FREQ = 12'h110;
+  localparam reg_addr_t ADDR_TIMING_LIMIT = 12'h114;
   localparam reg_addr_t ADDR_AGC_CTRL = 12'h120;
   localparam reg_addr_t ADDR_AGC_BAND = 12'h124;
   localparam reg_addr_t ADDR_SCHED_START = 12'h140;
@@ -79,6 +80,7 @@ package bgt_regs_pkg;
   localparam reg_word_t TIMING_GAIN_RESET = 32'h0005_9CA4;
   localparam reg_word_t TIMING_TARGET_RESET = 32'h0000_0000;
   localparam reg_word_t TIMING_SCALE_RESET = 32'h0000_1010;
+  localparam reg_word_t TIMING_LIMIT_RESET = 32'h0000_1000;
   localparam reg_word_t AGC_CTRL_RESET = 32'h0000_1008;
   localparam reg_word_t AGC_BAND_RESET = 32'h0140_00A0;
   localparam reg_word_t SCHED_START_RESET = 32'h0F8F_0F30;
@@ -177,6 +179,7 @@ package bgt_regs_pkg;
   localparam int TIMING_KI_TRACK_LSB = 15;
   localparam int TIMING_SET_TARGET_LSB = 16;
   localparam int TIMING_SET_SCALE_LSB = 8;
+  localparam int TIMING_FREQ_LIMIT_LSB = 0;
   localparam int AGC_WINDOW_LSB = 0;
   localparam int AGC_RAIL_LIMIT_LSB = 8;
   localparam int AGC_LOW_LSB = 0;
@@ -206,6 +209,7 @@ package bgt_regs_pkg;
   localparam reg_word_t TIMING_GAIN_BITS = 32'h000F_FFFF;
   localparam reg_word_t TIMING_TARGET_BITS = 32'hFFFF_FFFF;
   localparam reg_word_t TIMING_SCALE_BITS = 32'h0000_1F1F;
+  localparam reg_word_t TIMING_LIMIT_BITS = 32'h007F_FFFF;
   localparam reg_word_t AGC_CTRL_BITS = 32'h0000_FF0F;
   localparam reg_word_t AGC_BAND_BITS = 32'h03FF_03FF;
   localparam reg_word_t SCHED_START_BITS = 32'h0FFF_0FFF;
@@ -262,6 +266,7 @@ package bgt_regs_pkg;
     SEL_TIMING_SCALE,
     SEL_TIMING_PHASE,
     SEL_TIMING_FREQ,
+    SEL_TIMING_LIMIT,
     SEL_AGC_CTRL,
     SEL_AGC_BAND,
     SEL_SCHED_START,

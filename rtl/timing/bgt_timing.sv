@@ -7,6 +7,7 @@ module bgt_timing
     input  logic                                           rst_n,
     input  soft_symbol_t   [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_residual,
     input  pam_code_t      [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_decision,
+    input  dfe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_first_tap,
     input  logic                                           top_tr_training,
     input  timing_mode_e                                   seq_tr_mode,
     input  logic                                           seq_tr_reinit,
@@ -22,19 +23,22 @@ module bgt_timing
     output logic                                           tr_reg_freq_clamp
 );
 
+  // The sum 2 * Z - Q is at most 2 * 65536 + 4 * 8192 in magnitude, and its scaled form at most
+  // 163840 * 31 + 32768 * 32 < 2**23, so neither wraps.
   localparam int TERM_W = SOFT_W + CODE_W;
-  localparam int SCALED_W = DETECTOR_SUM_W + TIMING_SCALE_W + 1;
+  localparam int SCALED_W = DETECTOR_SUM_W + TIMING_SCALE_W;
   localparam int PROPORTIONAL_SHIFT = 8;
   localparam int PROPORTIONAL_W = DETECTOR_W + PROPORTIONAL_SHIFT;
   localparam int FREQ_SUM_W = TIMING_FREQ_W + 1;
-  localparam int SCALE_SHIFT = 4;
+  localparam int FREQ_EXCESS_W = FREQ_SUM_W + 1;
+  localparam int SCALE_SHIFT = 5;
   localparam int HALF_TURN = 1 << (AFE_PHASE_W - 1);
 
-  localparam logic signed [FREQ_SUM_W-1:0] FREQ_MAX = FREQ_SUM_W'((1 << (TIMING_FREQ_W - 1)) - 1);
-  localparam logic signed [FREQ_SUM_W-1:0] FREQ_MIN = -FREQ_MAX;
   localparam afe_phase_t PHASE_LAST = '1;
 
   typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [FREQ_SUM_W-1:0] freq_sum_t;
+  typedef logic signed [FREQ_EXCESS_W-1:0] freq_excess_t;
   typedef logic signed [DETECTOR_SUM_W-1:0] detector_sum_t;
   typedef logic signed [DETECTOR_W-1:0] detector_t;
   typedef logic [TIMING_PHASE_W-1:0] loop_phase_t;
@@ -45,6 +49,8 @@ module bgt_timing
 
   term_t [NUM_PAIRS-1:0][LANES-1:0][1:0] detector_sum_term;
   logic [NUM_PAIRS-1:0][LANES-1:0][1:0] detector_sum_carry;
+  dfe_tap_t [NUM_PAIRS-1:0] detector_tap_term;
+  logic [NUM_PAIRS-1:0] detector_tap_carry;
   detector_sum_t detector_scale_sum;
   // The scaled sum keeps its bits above the scale fraction only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -66,7 +72,14 @@ module bgt_timing
   logic signed [PROPORTIONAL_W-1:0] loop_proportional_floor;
   /* verilator lint_on UNUSEDSIGNAL */
   logic loop_proportional_up;
-  logic signed [FREQ_SUM_W-1:0] loop_freq_sum;
+  freq_sum_t loop_freq_limit;
+  freq_sum_t loop_freq_high_offset;
+  freq_sum_t loop_freq_low_offset;
+  freq_excess_t loop_freq_high_excess;
+  freq_excess_t loop_freq_low_excess;
+  logic loop_freq_high;
+  logic loop_freq_low;
+  freq_sum_t loop_freq_sum;
   loop_freq_t loop_freq_clamped;
   logic loop_freq_clamp;
   loop_phase_t loop_phase_coast;
@@ -140,16 +153,28 @@ module bgt_timing
     end
   end
 
-  // Add the terms of the selected pairs
+  // Negate the first DFE taps of the selected pairs
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      detector_tap_term[p]  = reg_tr_config.pairs[p] ? ~pair_tr_first_tap[p] : '0;
+      detector_tap_carry[p] = reg_tr_config.pairs[p];
+    end
+  end
+
+  // Add twice the terms and the negated taps of the selected pairs
+  // The taps go into the same tree as the terms, so Q adds no adder to the loop path.
   always_comb begin
     detector_scale_sum = '0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       for (int l = 0; l < LANES; l++) begin
         for (int k = 0; k < 2; k++) begin
-          detector_scale_sum = detector_scale_sum + DETECTOR_SUM_W'(detector_sum_term[p][l][k]) +
-              DETECTOR_SUM_W'(detector_sum_carry[p][l][k]);
+          detector_scale_sum = detector_scale_sum +
+              (DETECTOR_SUM_W'(detector_sum_term[p][l][k]) <<< 1) +
+              (DETECTOR_SUM_W'(detector_sum_carry[p][l][k]) <<< 1);
         end
       end
+      detector_scale_sum = detector_scale_sum + DETECTOR_SUM_W'(detector_tap_term[p]) +
+          DETECTOR_SUM_W'(detector_tap_carry[p]);
     end
   end
 
@@ -193,16 +218,32 @@ module bgt_timing
       .rnd_loop_up   (loop_proportional_up)
   );
 
-  // Integrate and clamp the frequency
+  // Integrate the frequency
   assign loop_freq_sum = FREQ_SUM_W'(tr_reg_freq) + FREQ_SUM_W'(loop_integral_floor) +
       FREQ_SUM_W'(loop_integral_up);
 
+  // Offset the frequency by the limit ahead of the step
+  // I + step > L is the sign of I - L - 1 + step, and I + step < -L that of I + L + step. Both
+  // offsets come from registers, so each test is one adder like the sum itself, with no
+  // comparator behind it.
+  assign loop_freq_limit = FREQ_SUM_W'({1'b0, reg_tr_config.freq_limit});
+  assign loop_freq_high_offset = FREQ_SUM_W'(tr_reg_freq) + ~loop_freq_limit;
+  assign loop_freq_low_offset = FREQ_SUM_W'(tr_reg_freq) + loop_freq_limit;
+
+  assign loop_freq_high_excess = FREQ_EXCESS_W'(loop_freq_high_offset) +
+      FREQ_EXCESS_W'(loop_integral_floor) + FREQ_EXCESS_W'(loop_integral_up);
+  assign loop_freq_low_excess = FREQ_EXCESS_W'(loop_freq_low_offset) +
+      FREQ_EXCESS_W'(loop_integral_floor) + FREQ_EXCESS_W'(loop_integral_up);
+  assign loop_freq_high = !loop_freq_high_excess[FREQ_EXCESS_W-1];
+  assign loop_freq_low = loop_freq_low_excess[FREQ_EXCESS_W-1];
+
+  // Clamp to the limit
   always_comb begin
     loop_freq_clamp = 1'b1;
-    if (loop_freq_sum > FREQ_MAX) begin
-      loop_freq_clamped = TIMING_FREQ_W'(FREQ_MAX);
-    end else if (loop_freq_sum < FREQ_MIN) begin
-      loop_freq_clamped = TIMING_FREQ_W'(FREQ_MIN);
+    if (loop_freq_high) begin
+      loop_freq_clamped = TIMING_FREQ_W'(loop_freq_limit);
+    end else if (loop_freq_low) begin
+      loop_freq_clamped = TIMING_FREQ_W'(-loop_freq_limit);
     end else begin
       loop_freq_clamped = TIMING_FREQ_W'(loop_freq_sum);
       loop_freq_clamp   = 1'b0;

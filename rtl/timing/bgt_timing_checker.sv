@@ -7,6 +7,7 @@ module bgt_timing_checker
     input logic                                           rst_n,
     input soft_symbol_t   [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_residual,
     input pam_code_t      [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_decision,
+    input dfe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_first_tap,
     input logic                                           top_tr_training,
     input timing_mode_e                                   seq_tr_mode,
     input logic                                           seq_tr_reinit,
@@ -20,17 +21,25 @@ module bgt_timing_checker
     input logic                                           tr_reg_slip_backward,
     input logic                                           tr_reg_limit,
     input logic                                           tr_reg_freq_clamp,
+    input logic signed    [DETECTOR_SUM_W-1:0]            detector_scale_sum,
     input logic signed    [    DETECTOR_W-1:0]            detector_loop_error
 );
 
   localparam longint FREQ_MAX = (64'sd1 << (TIMING_FREQ_W - 1)) - 1;
   localparam longint DETECTOR_BOUND = 64'sd1 << (DETECTOR_W - 1);
+  localparam longint SUM_BOUND = 64'sd1 << (DETECTOR_SUM_W - 1);
+  localparam longint SCALED_BOUND = 64'sd1 << (DETECTOR_SUM_W + TIMING_SCALE_W - 1);
+  localparam longint TAP_BOUND = longint'(NUM_PAIRS) * ((64'sd1 << (DFE_USED_W - 1)) - 1);
   localparam afe_phase_t PHASE_LAST = '1;
 
   soft_symbol_t [NUM_PAIRS-1:0] residual_last;
   pam_code_t [NUM_PAIRS-1:0] decision_last;
   longint detector_sum;
+  longint tap_sum;
+  longint difference_expected;
+  longint scaled_expected;
   longint detector_expected;
+  longint freq_limit;
   afe_phase_t phase_last;
   afe_phase_t phase_step;
   int loop_kp;
@@ -57,17 +66,24 @@ module bgt_timing_checker
   // Recompute the detector output with integers
   always_comb begin
     detector_sum = 0;
+    tap_sum = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (reg_tr_config.pairs[p]) begin
         detector_sum += longint'(pair_tr_residual[p][0]) * longint'(decision_last[p]) -
             longint'(residual_last[p]) * longint'(pair_tr_decision[p][0]);
         detector_sum += longint'(pair_tr_residual[p][1]) * longint'(pair_tr_decision[p][0]) -
             longint'(pair_tr_residual[p][0]) * longint'(pair_tr_decision[p][1]);
+        tap_sum += longint'(pair_tr_first_tap[p]);
       end
     end
-    detector_expected = ((detector_sum * longint'(reg_tr_config.scale[top_tr_training])) >>> 4) -
-        longint'($signed(reg_tr_config.target[top_tr_training]));
+    difference_expected = 2 * detector_sum - tap_sum;
+    scaled_expected = difference_expected * longint'(reg_tr_config.scale[top_tr_training]) -
+        32 * longint'($signed(reg_tr_config.target[top_tr_training]));
+    detector_expected = ((difference_expected * longint'(reg_tr_config.scale[top_tr_training]))
+        >>> 5) - longint'($signed(reg_tr_config.target[top_tr_training]));
   end
+
+  assign freq_limit = longint'(reg_tr_config.freq_limit);
 
   // Round to nearest even
   function automatic longint round_even(longint value, int shift);
@@ -88,7 +104,7 @@ module bgt_timing_checker
       loop_ki = int'(reg_tr_config.ki_track);
     end
     freq_sum = longint'(tr_reg_freq) + round_even(detector_expected, loop_ki);
-    freq_expected = (freq_sum > FREQ_MAX) ? FREQ_MAX : (freq_sum < -FREQ_MAX) ? -FREQ_MAX :
+    freq_expected = (freq_sum > freq_limit) ? freq_limit : (freq_sum < -freq_limit) ? -freq_limit :
         freq_sum;
     freq_clamp_expected = (freq_sum != freq_expected);
     phase_expected = TIMING_PHASE_W'(longint'(tr_reg_phase) + longint'(tr_reg_freq) +
@@ -120,6 +136,19 @@ module bgt_timing_checker
     end
   end
 
+  // Keep Q, 2 * Z - Q and its scaled form inside their widths
+  a_tap_bound :
+  assert property (tap_sum <= TAP_BOUND && tap_sum >= -TAP_BOUND);
+
+  a_difference_bound :
+  assert property (difference_expected < SUM_BOUND && difference_expected >= -SUM_BOUND);
+
+  a_difference_value :
+  assert property (longint'(detector_scale_sum) == difference_expected);
+
+  a_scaled_bound :
+  assert property (scaled_expected < SCALED_BOUND && scaled_expected >= -SCALED_BOUND);
+
   a_detector_bound :
   assert property (detector_expected < DETECTOR_BOUND && detector_expected >= -DETECTOR_BOUND);
 
@@ -129,6 +158,22 @@ module bgt_timing_checker
   // Keep the frequency inside its clamp
   a_freq_range :
   assert property (longint'(tr_reg_freq) <= FREQ_MAX && longint'(tr_reg_freq) >= -FREQ_MAX);
+
+  // Bring the frequency inside FREQ_LIMIT with every update
+  // A limit lowered at the end of the update cycle is met only by the next update.
+  a_freq_limit_used :
+  assert property ((seq_tr_mode == TIMING_ACQUIRE || seq_tr_mode == TIMING_TRACK) |=>
+                   longint'(tr_reg_freq) <= $past(
+      freq_limit
+  ) && longint'(tr_reg_freq) >= -$past(
+      freq_limit
+  ));
+
+  a_freq_limit :
+  assert property ((seq_tr_mode == TIMING_ACQUIRE || seq_tr_mode == TIMING_TRACK) |=>
+                   freq_limit < $past(
+      freq_limit
+  ) || (longint'(tr_reg_freq) <= freq_limit && longint'(tr_reg_freq) >= -freq_limit));
 
   // Move the command by at most one code
   a_command_step :
@@ -214,6 +259,7 @@ bind bgt_timing bgt_timing_checker u_timing_checker (
     .rst_n               (rst_n),
     .pair_tr_residual    (pair_tr_residual),
     .pair_tr_decision    (pair_tr_decision),
+    .pair_tr_first_tap   (pair_tr_first_tap),
     .top_tr_training     (top_tr_training),
     .seq_tr_mode         (seq_tr_mode),
     .seq_tr_reinit       (seq_tr_reinit),
@@ -227,5 +273,6 @@ bind bgt_timing bgt_timing_checker u_timing_checker (
     .tr_reg_slip_backward(tr_reg_slip_backward),
     .tr_reg_limit        (tr_reg_limit),
     .tr_reg_freq_clamp   (tr_reg_freq_clamp),
+    .detector_scale_sum  (detector_scale_sum),
     .detector_loop_error (detector_loop_error)
 );

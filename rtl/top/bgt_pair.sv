@@ -25,6 +25,7 @@ module bgt_pair
     output slicer_error_t [        LANES-1:0]                    pair_seq_error,
     output soft_symbol_t  [        LANES-1:0]                    pair_seq_residual,
     output pam_code_t     [        LANES-1:0]                    pair_seq_decision,
+    output dfe_tap_t                                             pair_tr_first_tap,
     output pair_events_t                                         pair_reg_events,
     output logic          [   COEF_SLOTS-1:0][  COEF_DATA_W-1:0] pair_reg_coef_rdata
 );
@@ -168,6 +169,7 @@ module bgt_pair
       .dfe_dsk_decision    (dfe_dsk_decision),
       .dfe_lms_error       (dfe_lms_error),
       .dfe_lms_residual    (dfe_lms_residual),
+      .dfe_tr_first_tap    (pair_tr_first_tap),
       .dfe_reg_sat         (dfe_reg_sat),
       .reg_dfe_adapt_enable(seq_pair_adapt_ctrl.enable[ADAPT_DFE]),
       .reg_dfe_adapt_step  (seq_pair_adapt_ctrl.step[ADAPT_DFE]),

@@ -82,6 +82,7 @@ module bgt_top
   slicer_error_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_error;
   soft_symbol_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual;
   pam_code_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision;
+  dfe_tap_t [NUM_PAIRS-1:0] pair_tr_first_tap;
   pam_code_t [NUM_PAIRS-1:0][TX_HIST_DEPTH-1:0] txh_cancel_hist;
   pam_code_t [NUM_PAIRS-1:0][NEXT_FILTERS-1:0][TX_HIST_DEPTH-1:0] txh_nx_hist;
   logic [VALID_COUNT_W-1:0] top_valid_count_s1;
@@ -202,6 +203,7 @@ module bgt_top
       .rst_n               (rst_sync_n),
       .pair_tr_residual    (pair_seq_residual),
       .pair_tr_decision    (pair_seq_decision),
+      .pair_tr_first_tap   (pair_tr_first_tap),
       .top_tr_training     (top_dfe_training),
       .seq_tr_mode         (seq_tr_mode),
       .seq_tr_reinit       (seq_tr_reinit),
@@ -273,6 +275,7 @@ module bgt_top
         .pair_seq_error      (pair_seq_error[pair]),
         .pair_seq_residual   (pair_seq_residual[pair]),
         .pair_seq_decision   (pair_seq_decision[pair]),
+        .pair_tr_first_tap   (pair_tr_first_tap[pair]),
         .pair_reg_events     (pair_reg_events[pair]),
         .pair_reg_coef_rdata (pair_reg_coef_rdata[pair])
     );

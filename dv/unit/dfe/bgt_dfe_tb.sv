@@ -62,6 +62,7 @@ module bgt_dfe_tb;
   pam_code_t      [      LANES-1:0] dfe_dsk_decision;
   slicer_error_t  [      LANES-1:0] dfe_lms_error;
   soft_symbol_t   [      LANES-1:0] dfe_lms_residual;
+  dfe_tap_t                         dfe_tr_first_tap;
   logic           [      LANES-1:0] dfe_reg_sat;
   logic                             reg_dfe_adapt_enable = 0;
   step_t                            reg_dfe_adapt_step = '0;
@@ -82,6 +83,7 @@ module bgt_dfe_tb;
       .dfe_dsk_decision    (dfe_dsk_decision),
       .dfe_lms_error       (dfe_lms_error),
       .dfe_lms_residual    (dfe_lms_residual),
+      .dfe_tr_first_tap    (dfe_tr_first_tap),
       .dfe_reg_sat         (dfe_reg_sat),
       .reg_dfe_adapt_enable(reg_dfe_adapt_enable),
       .reg_dfe_adapt_step  (reg_dfe_adapt_step),
@@ -327,6 +329,9 @@ module bgt_dfe_tb;
   endfunction
 
   function automatic void check_outputs();
+    int taps[DFE_TAPS+1];
+
+    used_taps(taps);
     for (int lane = 0; lane < LANES; lane++) begin
       compare("dfe_dsk_soft", lane, rst_n ? expected_soft[lane] : 0, int'(dfe_dsk_soft[lane]));
       compare("dfe_dsk_decision", lane, rst_n ? expected_decision[lane] : 0,
@@ -339,6 +344,7 @@ module bgt_dfe_tb;
               int'(dfe_reg_clamp[lane]), 3);
     end
     compare("dfe_reg_coef_rdata", 0, rst_n ? expected_rdata : 0, int'(signed'(dfe_reg_coef_rdata)));
+    compare("dfe_tr_first_tap", 0, rst_n ? taps[1] : 0, int'(dfe_tr_first_tap), 0);
   endfunction
 
   // Stimulus of one cycle
