@@ -247,9 +247,11 @@ module bgt_timing_checker
   ));
 
   // Count a clamp only from a running loop
+  // The cycle before reset release still counts nothing, because the flag is held in reset
+  // while the limit may already be low enough to clamp.
   a_freq_clamp :
   assert property (tr_reg_freq_clamp == $past(
-      (seq_tr_mode == TIMING_ACQUIRE || seq_tr_mode == TIMING_TRACK) && freq_clamp_expected
+      rst_n && (seq_tr_mode == TIMING_ACQUIRE || seq_tr_mode == TIMING_TRACK) && freq_clamp_expected
   ));
 
 endmodule
