@@ -244,13 +244,18 @@ package bgt_pkg;
   // Timing loop configuration
   localparam int TIMING_FRAC = 16;
   localparam int TIMING_PHASE_W = AFE_PHASE_W + TIMING_FRAC;
-  localparam int TIMING_FREQ_W = 24;
+  localparam int TIMING_FREQ_FRAC = 8;
+  localparam int TIMING_FREQ_W = 32;
   localparam int TIMING_GAIN_W = 5;
   localparam int TIMING_SCALE_W = 5;
+  localparam int TIMING_SCALE_SHIFT = 7;
   localparam int TIMING_TARGET_W = 16;
-  localparam int TIMING_LIMIT_W = TIMING_FREQ_W - 1;
-  localparam int DETECTOR_SUM_W = 19;
-  localparam int DETECTOR_W = 19;
+  localparam int TIMING_LIMIT_W = 23;
+  localparam int DETECTOR_TAP_W = 16;
+  localparam int DETECTOR_TAP_SUM_W = 21;
+  localparam int DETECTOR_SUM_W = 22;
+  localparam int DETECTOR_SCALED_W = DETECTOR_SUM_W + TIMING_SCALE_W;
+  localparam int DETECTOR_W = 20;
 
   typedef struct packed {
     logic [TIMING_GAIN_W-1:0]               kp_acquire;
@@ -320,6 +325,7 @@ package bgt_pkg;
   typedef logic signed [EC_EST_W-1:0] ec_estimate_t;
   typedef logic signed [NEXT_EST_W-1:0] next_estimate_t;
   typedef logic signed [DFE_USED_W-1:0] dfe_tap_t;
+  typedef logic signed [FFE_USED_W-1:0] ffe_tap_t;
   typedef logic [AFE_PHASE_W-1:0] afe_phase_t;
   typedef logic [AFE_GAIN_W-1:0] afe_gain_t;
   typedef logic [DESKEW_W-1:0] deskew_t;

@@ -13,6 +13,8 @@ module bgt_ffe
     output logic          [COEF_DATA_W-1:0] ffe_reg_coef_rdata,
     output ffe_out_t      [      LANES-1:0] ffe_dfe_out,
     output logic          [      LANES-1:0] ffe_reg_sat,
+    output ffe_tap_t                        ffe_tr_precursor_tap,
+    output ffe_tap_t                        ffe_tr_postcursor_tap,
     input  logic                            reg_ffe_adapt_enable,
     input  step_t                           reg_ffe_adapt_step,
     input  logic                            reg_gain_adapt_enable,
@@ -108,6 +110,10 @@ module bgt_ffe
 
   if (LMS_UPDATE_CYCLE <= FFE_TAP_READ_CYCLE) begin : g_update_cycle_check
     $error("bgt_ffe: update cycle %0d before the tap read cycle", LMS_UPDATE_CYCLE);
+  end
+
+  if (CURSOR < 1 || CURSOR + 1 >= TAPS) begin : g_side_tap_check
+    $error("bgt_ffe: CURSOR %0d has no tap on each side", CURSOR);
   end
 
   if (SUM_CYCLE != GAIN_READ_CYCLE) begin : g_gain_cycle_check
@@ -225,6 +231,12 @@ module bgt_ffe
   end
 
   assign ffe_reg_coef_rdata = ffe_reg_rdata_s1;
+
+  // Share the taps next to the main tap with the timing detector
+  // They are the flop outputs, so the detector of cycle c sees every update written up to the
+  // end of cycle c - 1.
+  assign ffe_tr_precursor_tap = bank_tap_used_s1[CURSOR-1];
+  assign ffe_tr_postcursor_tap = bank_tap_used_s1[CURSOR+1];
 
   // Adapt the taps and the gain trim
   bgt_ffe_lms #(

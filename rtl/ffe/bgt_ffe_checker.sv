@@ -24,6 +24,8 @@ module bgt_ffe_checker
     input logic          [      LANES-1:0][GAIN_PROD_W-1:0]                 gain_out_product_s4,
     input logic          [      LANES-1:0][  FFE_OUT_W-1:0]                 ffe_dfe_out,
     input logic          [      LANES-1:0]                                  ffe_reg_sat,
+    input ffe_tap_t                                                         ffe_tr_precursor_tap,
+    input ffe_tap_t                                                         ffe_tr_postcursor_tap,
     input logic          [COEF_DATA_W-1:0]                                  ffe_reg_coef_rdata,
     input logic                                                             reg_ffe_adapt_enable,
     input step_t                                                            reg_ffe_adapt_step,
@@ -516,6 +518,16 @@ module bgt_ffe_checker
   assert property (disable iff (!rst_n) edge_seen |-> ffe_reg_coef_rdata == model_rdata);
 
   // Check the reset state one edge after reset is seen
+  // Export the side taps as the bank holds them in this cycle
+  a_side_tap_export :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      longint'(ffe_tr_precursor_tap) ==
+      (longint'($signed(
+      bank_ffe_tap_stored[CURSOR-1]
+  )) >>> FFE_DROP) && longint'(ffe_tr_postcursor_tap) == (longint'($signed(
+      bank_ffe_tap_stored[CURSOR+1]
+  )) >>> FFE_DROP));
+
   a_reset_state :
   assert property (!rst_n |=> ffe_dfe_out == '0 && ffe_reg_sat == '0 && ffe_reg_clamp == '0 &&
                    ffe_reg_coef_rdata == '0 && tap_value[CURSOR] == longint'(FFE_MAIN_RESET) &&
@@ -541,6 +553,8 @@ bind bgt_ffe bgt_ffe_checker #(
     .gain_out_product_s4  (gain_out_product_s4),
     .ffe_dfe_out          (ffe_dfe_out),
     .ffe_reg_sat          (ffe_reg_sat),
+    .ffe_tr_precursor_tap (ffe_tr_precursor_tap),
+    .ffe_tr_postcursor_tap(ffe_tr_postcursor_tap),
     .ffe_reg_coef_rdata   (ffe_reg_coef_rdata),
     .reg_ffe_adapt_enable (reg_ffe_adapt_enable),
     .reg_ffe_adapt_step   (reg_ffe_adapt_step),

@@ -215,7 +215,7 @@ module bgt_apb_regs
       SEL_SIGNAL:       local_rdata[AVERAGE_W-1:0] = seq_reg_average[average_pair].signal;
       SEL_RESIDUAL:     local_rdata[AVERAGE_W-1:0] = seq_reg_average[average_pair].residual;
       SEL_TIMING_PHASE: local_rdata[TIMING_PHASE_W-1:0] = tr_reg_phase;
-      SEL_TIMING_FREQ:  local_rdata = APB_DATA_W'(tr_reg_freq);
+      SEL_TIMING_FREQ:  local_rdata = tr_reg_freq;
       SEL_COEF_ADDR: begin
         local_rdata[COEF_TAP_LSB+:COEF_TAP_W]       = coef_tap;
         local_rdata[COEF_FILTER_LSB+:COEF_FILTER_W] = coef_filter;

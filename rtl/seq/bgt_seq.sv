@@ -50,7 +50,9 @@ module bgt_seq
   adapt_ctrl_t source_adapt;
   logic [NUM_PAIRS-1:0] ovl_seq_active;
   logic [NUM_PAIRS-1:0] ovl_seq_overloaded;
+  logic [NUM_PAIRS-1:0] sts_seq_failing;
   logic timing_coast;
+  logic timing_track_coast;
   logic [NUM_PAIRS-1:0] average_enable;
 
   // Track the phase of the previous cycle
@@ -128,13 +130,18 @@ module bgt_seq
 
   // Set the timing mode
   assign timing_coast = |(ovl_seq_active & reg_seq_config.timing_pairs);
+  assign timing_track_coast = |(sts_seq_failing & reg_seq_config.timing_pairs);
 
+  // Coast in TRACK, and only there, while a timing pair fails, so that the loop keeps its frequency
+  // while the decisions may not follow the partner.
   always_comb begin
     seq_tr_mode = mode_timing;
     if (phs_seq_role == ROLE_LEADER) begin
       seq_tr_mode = TIMING_HOLD;
     end else if (timing_coast
         && ((mode_timing == TIMING_ACQUIRE) || (mode_timing == TIMING_TRACK))) begin
+      seq_tr_mode = TIMING_COAST;
+    end else if (timing_track_coast && (mode_timing == TIMING_TRACK)) begin
       seq_tr_mode = TIMING_COAST;
     end
   end
@@ -235,7 +242,8 @@ module bgt_seq
       .sts_seq_status       (seq_ctl_loc_rcvr_status),
       .sts_seq_far_end      (sts_seq_far_end),
       .sts_seq_expiry       (sts_seq_expiry),
-      .sts_seq_drop         (seq_reg_retrain)
+      .sts_seq_drop         (seq_reg_retrain),
+      .sts_seq_failing      (sts_seq_failing)
   );
 
   assign seq_reg_maxwait = sts_seq_expiry;

@@ -99,6 +99,10 @@ module bgt_seq_checker
   logic expiry_expected;
   logic status_expected;
   logic far_end_flag_expected;
+  timing_mode_e timing_source;
+  logic timing_holdoff;
+  logic timing_failing;
+  timing_mode_e timing_expected;
 
   initial edge_seen = 1'b0;
 
@@ -435,6 +439,36 @@ module bgt_seq_checker
   // Hold the timing loop of the leader
   a_leader_holds :
   assert property (phs_seq_role == ROLE_LEADER |-> seq_tr_mode == TIMING_HOLD);
+
+  // Recompute the timing mode from the step, the hold-offs and the failing pairs
+  assign timing_source = reg_seq_config.software ? reg_seq_config.software_ctrl.timing :
+      step_ctrl.timing;
+  assign timing_holdoff = |(holdoff_expected & reg_seq_config.timing_pairs);
+  assign timing_failing = |(failing_expected & reg_seq_config.timing_pairs);
+
+  always_comb begin
+    timing_expected = timing_source;
+    if (phs_seq_role == ROLE_LEADER) begin
+      timing_expected = TIMING_HOLD;
+    end else if (timing_holdoff
+        && (timing_source == TIMING_ACQUIRE || timing_source == TIMING_TRACK)) begin
+      timing_expected = TIMING_COAST;
+    end else if (timing_failing && timing_source == TIMING_TRACK) begin
+      timing_expected = TIMING_COAST;
+    end
+  end
+
+  a_timing_mode :
+  assert property (seq_tr_mode == timing_expected);
+
+  // Coast a follower in TRACK while a timing pair fails, and never force ACQUIRE for it
+  a_track_failing_coasts :
+  assert property (phs_seq_role == ROLE_FOLLOWER && timing_source == TIMING_TRACK
+      && timing_failing |-> seq_tr_mode == TIMING_COAST);
+
+  a_acquire_not_failing :
+  assert property (phs_seq_role == ROLE_FOLLOWER && timing_source == TIMING_ACQUIRE
+      && !timing_holdoff |-> seq_tr_mode == TIMING_ACQUIRE);
 
   // Force the status in IDLE, at an expiry and on a retrain command
   a_expiry_not_ok :

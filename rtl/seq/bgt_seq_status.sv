@@ -27,7 +27,8 @@ module bgt_seq_status
     output logic                                 sts_seq_status,
     output logic                                 sts_seq_far_end,
     output logic                                 sts_seq_expiry,
-    output logic                                 sts_seq_drop
+    output logic                                 sts_seq_drop,
+    output logic           [      NUM_PAIRS-1:0] sts_seq_failing
 );
 
   localparam int TIMER_W = STEP_DURATION_W + TIMER_TICK_SHIFT;
@@ -70,6 +71,8 @@ module bgt_seq_status
       pair_far_end[p] = (avg_sts_average[p].residual >= reg_sts_far_end_level);
     end
   end
+
+  assign sts_seq_failing = pair_failing;
 
   assign all_good = &(pair_good | ~reg_sts_pairs);
   assign all_far_end = &(pair_far_end | ~reg_sts_pairs);

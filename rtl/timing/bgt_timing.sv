@@ -8,6 +8,8 @@ module bgt_timing
     input  soft_symbol_t   [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_residual,
     input  pam_code_t      [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_decision,
     input  dfe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_first_tap,
+    input  ffe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_precursor_tap,
+    input  ffe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_postcursor_tap,
     input  logic                                           top_tr_training,
     input  timing_mode_e                                   seq_tr_mode,
     input  logic                                           seq_tr_reinit,
@@ -23,15 +25,12 @@ module bgt_timing
     output logic                                           tr_reg_freq_clamp
 );
 
-  // The sum 2 * Z - Q is at most 2 * 65536 + 4 * 8192 in magnitude, and its scaled form at most
-  // 163840 * 31 + 32768 * 32 < 2**23, so neither wraps.
   localparam int TERM_W = SOFT_W + CODE_W;
-  localparam int SCALED_W = DETECTOR_SUM_W + TIMING_SCALE_W;
-  localparam int PROPORTIONAL_SHIFT = 8;
-  localparam int PROPORTIONAL_W = DETECTOR_W + PROPORTIONAL_SHIFT;
+  localparam int TERM_SHIFT = 3;
+  localparam int LOOP_STEP_SHIFT = 8;
+  localparam int LOOP_STEP_W = DETECTOR_W + LOOP_STEP_SHIFT;
   localparam int FREQ_SUM_W = TIMING_FREQ_W + 1;
   localparam int FREQ_EXCESS_W = FREQ_SUM_W + 1;
-  localparam int SCALE_SHIFT = 5;
   localparam int HALF_TURN = 1 << (AFE_PHASE_W - 1);
 
   localparam afe_phase_t PHASE_LAST = '1;
@@ -41,20 +40,26 @@ module bgt_timing
   typedef logic signed [FREQ_EXCESS_W-1:0] freq_excess_t;
   typedef logic signed [DETECTOR_SUM_W-1:0] detector_sum_t;
   typedef logic signed [DETECTOR_W-1:0] detector_t;
+  typedef logic signed [LOOP_STEP_W-1:0] loop_step_t;
   typedef logic [TIMING_PHASE_W-1:0] loop_phase_t;
   typedef logic signed [TIMING_FREQ_W-1:0] loop_freq_t;
+
+  // Taps of T in the order d[1], c[P-1], c[P+1]
+  localparam int TAP_TERMS = 3;
+  localparam logic [TAP_TERMS-1:0] TAP_MINUS = 3'b101;
 
   soft_symbol_t [NUM_PAIRS-1:0] pair_tr_residual_s1;
   pam_code_t [NUM_PAIRS-1:0] pair_tr_decision_s1;
 
   term_t [NUM_PAIRS-1:0][LANES-1:0][1:0] detector_sum_term;
   logic [NUM_PAIRS-1:0][LANES-1:0][1:0] detector_sum_carry;
-  dfe_tap_t [NUM_PAIRS-1:0] detector_tap_term;
-  logic [NUM_PAIRS-1:0] detector_tap_carry;
+  detector_sum_t [NUM_PAIRS-1:0][TAP_TERMS-1:0] detector_tap_value;
+  detector_sum_t [NUM_PAIRS-1:0][1:0][TAP_TERMS-1:0] detector_tap_term;
+  logic [NUM_PAIRS-1:0][1:0][TAP_TERMS-1:0] detector_tap_carry;
   detector_sum_t detector_scale_sum;
   // The scaled sum keeps its bits above the scale fraction only.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [SCALED_W-1:0] detector_error_scaled;
+  logic signed [DETECTOR_SCALED_W-1:0] detector_error_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
   detector_t detector_loop_error;
   logic [TIMING_SCALE_W-1:0] set_scale;
@@ -64,14 +69,16 @@ module bgt_timing
   logic loop_acquire;
   logic [TIMING_GAIN_W-1:0] loop_kp;
   logic [TIMING_GAIN_W-1:0] loop_ki;
-  detector_t loop_integral_floor;
+  loop_step_t loop_step_error;
+  loop_step_t loop_integral_floor;
   logic loop_integral_up;
-  logic signed [PROPORTIONAL_W-1:0] loop_proportional_error;
   // Only the bits below one turn of codes reach the phase.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [PROPORTIONAL_W-1:0] loop_proportional_floor;
+  loop_step_t loop_proportional_floor;
+  loop_freq_t loop_freq_floor;
   /* verilator lint_on UNUSEDSIGNAL */
   logic loop_proportional_up;
+  logic loop_freq_up;
   freq_sum_t loop_freq_limit;
   freq_sum_t loop_freq_high_offset;
   freq_sum_t loop_freq_low_offset;
@@ -131,6 +138,21 @@ module bgt_timing
     return selected && (decision[CODE_W-1] ^ minus);
   endfunction
 
+  // Weigh a tap by a**2, a shift by 0 or 2, and invert it when it is subtracted
+  function automatic detector_sum_t weigh_tap(detector_sum_t tap, pam_code_t decision, logic minus,
+                                              logic selected);
+    detector_sum_t weighted;
+    case (decision)
+      3'sd1, -3'sd1: weighted = tap;
+      3'sd2, -3'sd2: weighted = tap <<< 2;
+      default:       weighted = '0;
+    endcase
+    if (!selected) begin
+      return '0;
+    end
+    return minus ? ~weighted : weighted;
+  endfunction
+
   // Form the Mueller-Muller terms of both symbols
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -153,28 +175,43 @@ module bgt_timing
     end
   end
 
-  // Negate the first DFE taps of the selected pairs
+  // Weigh the taps of T by the decisions that z pairs them with
+  // Q is subtracted, so d[1] and c[P+1] are inverted and c[P-1] enters as it is.
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      detector_tap_term[p]  = reg_tr_config.pairs[p] ? ~pair_tr_first_tap[p] : '0;
-      detector_tap_carry[p] = reg_tr_config.pairs[p];
+      detector_tap_value[p][0] = DETECTOR_SUM_W'(pair_tr_first_tap[p]);
+      detector_tap_value[p][1] = DETECTOR_SUM_W'(pair_tr_precursor_tap[p]);
+      detector_tap_value[p][2] = DETECTOR_SUM_W'(pair_tr_postcursor_tap[p]);
+      for (int t = 0; t < TAP_TERMS; t++) begin
+        detector_tap_term[p][0][t] = weigh_tap(detector_tap_value[p][t], pair_tr_decision_s1[p],
+                                               TAP_MINUS[t], reg_tr_config.pairs[p]);
+        detector_tap_term[p][1][t] = weigh_tap(detector_tap_value[p][t], pair_tr_decision[p][0],
+                                               TAP_MINUS[t], reg_tr_config.pairs[p]);
+        detector_tap_carry[p][0][t] = reg_tr_config.pairs[p] && TAP_MINUS[t];
+        detector_tap_carry[p][1][t] = reg_tr_config.pairs[p] && TAP_MINUS[t];
+      end
     end
   end
 
-  // Add twice the terms and the negated taps of the selected pairs
-  // The taps go into the same tree as the terms, so Q adds no adder to the loop path.
+  // Add 8 * Z and -Q in one tree
+  // The taps go into the same tree as the Mueller-Muller terms, so Q adds no adder to the loop
+  // path.
   always_comb begin
     detector_scale_sum = '0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       for (int l = 0; l < LANES; l++) begin
         for (int k = 0; k < 2; k++) begin
           detector_scale_sum = detector_scale_sum +
-              (DETECTOR_SUM_W'(detector_sum_term[p][l][k]) <<< 1) +
-              (DETECTOR_SUM_W'(detector_sum_carry[p][l][k]) <<< 1);
+              (DETECTOR_SUM_W'(detector_sum_term[p][l][k]) <<< TERM_SHIFT) +
+              (DETECTOR_SUM_W'(detector_sum_carry[p][l][k]) <<< TERM_SHIFT);
         end
       end
-      detector_scale_sum = detector_scale_sum + DETECTOR_SUM_W'(detector_tap_term[p]) +
-          DETECTOR_SUM_W'(detector_tap_carry[p]);
+      for (int w = 0; w < 2; w++) begin
+        for (int t = 0; t < TAP_TERMS; t++) begin
+          detector_scale_sum = detector_scale_sum + detector_tap_term[p][w][t] +
+              DETECTOR_SUM_W'(detector_tap_carry[p][w][t]);
+        end
+      end
     end
   end
 
@@ -184,10 +221,10 @@ module bgt_timing
   assign set_scale = reg_tr_config.scale[top_tr_training];
   assign set_target = reg_tr_config.target[top_tr_training];
 
-  assign detector_error_scaled = SCALED_W'(detector_scale_sum) * $signed(
+  assign detector_error_scaled = DETECTOR_SCALED_W'(detector_scale_sum) * $signed(
       {1'b0, set_scale}
-  ) - (SCALED_W'(set_target) <<< SCALE_SHIFT);
-  assign detector_loop_error = DETECTOR_W'(detector_error_scaled >>> SCALE_SHIFT);
+  ) - (DETECTOR_SCALED_W'(set_target) <<< TIMING_SCALE_SHIFT);
+  assign detector_loop_error = DETECTOR_W'(detector_error_scaled >>> TIMING_SCALE_SHIFT);
 
   // Pick the gains of the mode
   assign loop_active = (seq_tr_mode == TIMING_ACQUIRE) || (seq_tr_mode == TIMING_TRACK);
@@ -195,24 +232,24 @@ module bgt_timing
   assign loop_kp = loop_acquire ? reg_tr_config.kp_acquire : reg_tr_config.kp_track;
   assign loop_ki = loop_acquire ? reg_tr_config.ki_acquire : reg_tr_config.ki_track;
 
-  // Round the integral and proportional steps
+  // Round the integral and proportional steps of D * 256
+  assign loop_step_error = LOOP_STEP_W'(detector_loop_error) <<< LOOP_STEP_SHIFT;
+
   bgt_timing_round #(
-      .WIDTH  (DETECTOR_W),
+      .WIDTH  (LOOP_STEP_W),
       .SHIFT_W(TIMING_GAIN_W)
   ) u_integral_round (
-      .loop_rnd_value(detector_loop_error),
+      .loop_rnd_value(loop_step_error),
       .loop_rnd_shift(loop_ki),
       .rnd_loop_floor(loop_integral_floor),
       .rnd_loop_up   (loop_integral_up)
   );
 
-  assign loop_proportional_error = PROPORTIONAL_W'(detector_loop_error) <<< PROPORTIONAL_SHIFT;
-
   bgt_timing_round #(
-      .WIDTH  (PROPORTIONAL_W),
+      .WIDTH  (LOOP_STEP_W),
       .SHIFT_W(TIMING_GAIN_W)
   ) u_proportional_round (
-      .loop_rnd_value(loop_proportional_error),
+      .loop_rnd_value(loop_step_error),
       .loop_rnd_shift(loop_kp),
       .rnd_loop_floor(loop_proportional_floor),
       .rnd_loop_up   (loop_proportional_up)
@@ -223,10 +260,10 @@ module bgt_timing
       FREQ_SUM_W'(loop_integral_up);
 
   // Offset the frequency by the limit ahead of the step
-  // I + step > L is the sign of I - L - 1 + step, and I + step < -L that of I + L + step. Both
-  // offsets come from registers, so each test is one adder like the sum itself, with no
-  // comparator behind it.
-  assign loop_freq_limit = FREQ_SUM_W'({1'b0, reg_tr_config.freq_limit});
+  // I + step > 256 * L is the sign of I - 256 * L - 1 + step, and I + step < -256 * L that of
+  // I + 256 * L + step. Both offsets come from registers, so each test is one adder like the sum
+  // itself, with no comparator behind it.
+  assign loop_freq_limit = FREQ_SUM_W'({1'b0, reg_tr_config.freq_limit, TIMING_FREQ_FRAC'(0)});
   assign loop_freq_high_offset = FREQ_SUM_W'(tr_reg_freq) + ~loop_freq_limit;
   assign loop_freq_low_offset = FREQ_SUM_W'(tr_reg_freq) + loop_freq_limit;
 
@@ -250,8 +287,20 @@ module bgt_timing
     end
   end
 
+  // Round the frequency to the phase LSB
+  bgt_timing_round #(
+      .WIDTH  (TIMING_FREQ_W),
+      .SHIFT_W(TIMING_GAIN_W)
+  ) u_freq_round (
+      .loop_rnd_value(tr_reg_freq),
+      .loop_rnd_shift(TIMING_GAIN_W'(TIMING_FREQ_FRAC)),
+      .rnd_loop_floor(loop_freq_floor),
+      .rnd_loop_up   (loop_freq_up)
+  );
+
   // Advance the phase modulo one turn of codes
-  assign loop_phase_coast = tr_reg_phase + loop_phase_t'(tr_reg_freq);
+  assign loop_phase_coast = tr_reg_phase + loop_phase_t'(loop_freq_floor) +
+      loop_phase_t'(loop_freq_up);
   assign loop_phase_track = loop_phase_coast + loop_phase_t'(loop_proportional_floor) +
       loop_phase_t'(loop_proportional_up);
   assign loop_phase_init = {reg_tr_phase_init, TIMING_FRAC'(0)};

@@ -8,6 +8,8 @@ module bgt_timing_checker
     input soft_symbol_t   [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_residual,
     input pam_code_t      [     NUM_PAIRS-1:0][LANES-1:0] pair_tr_decision,
     input dfe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_first_tap,
+    input ffe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_precursor_tap,
+    input ffe_tap_t       [     NUM_PAIRS-1:0]            pair_tr_postcursor_tap,
     input logic                                           top_tr_training,
     input timing_mode_e                                   seq_tr_mode,
     input logic                                           seq_tr_reinit,
@@ -28,13 +30,15 @@ module bgt_timing_checker
   localparam longint FREQ_MAX = (64'sd1 << (TIMING_FREQ_W - 1)) - 1;
   localparam longint DETECTOR_BOUND = 64'sd1 << (DETECTOR_W - 1);
   localparam longint SUM_BOUND = 64'sd1 << (DETECTOR_SUM_W - 1);
-  localparam longint SCALED_BOUND = 64'sd1 << (DETECTOR_SUM_W + TIMING_SCALE_W - 1);
-  localparam longint TAP_BOUND = longint'(NUM_PAIRS) * ((64'sd1 << (DFE_USED_W - 1)) - 1);
+  localparam longint SCALED_BOUND = 64'sd1 << (DETECTOR_SCALED_W - 1);
+  localparam longint TAP_BOUND = 64'sd1 << (DETECTOR_TAP_W - 1);
+  localparam longint TAP_SUM_BOUND = 64'sd1 << (DETECTOR_TAP_SUM_W - 1);
   localparam afe_phase_t PHASE_LAST = '1;
 
   soft_symbol_t [NUM_PAIRS-1:0] residual_last;
   pam_code_t [NUM_PAIRS-1:0] decision_last;
   longint detector_sum;
+  longint tap_term[NUM_PAIRS];
   longint tap_sum;
   longint difference_expected;
   longint scaled_expected;
@@ -47,6 +51,7 @@ module bgt_timing_checker
   longint freq_expected;
   logic freq_clamp_expected;
   logic [TIMING_PHASE_W-1:0] phase_expected;
+  logic [TIMING_PHASE_W-1:0] phase_coast_expected;
   afe_phase_t phase_gap;
   logic [TIMING_PHASE_W-1:0] phase_init;
 
@@ -68,22 +73,24 @@ module bgt_timing_checker
     detector_sum = 0;
     tap_sum = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
+      tap_term[p] = longint'(pair_tr_first_tap[p]) - longint'(pair_tr_precursor_tap[p]) +
+          longint'(pair_tr_postcursor_tap[p]);
       if (reg_tr_config.pairs[p]) begin
         detector_sum += longint'(pair_tr_residual[p][0]) * longint'(decision_last[p]) -
             longint'(residual_last[p]) * longint'(pair_tr_decision[p][0]);
         detector_sum += longint'(pair_tr_residual[p][1]) * longint'(pair_tr_decision[p][0]) -
             longint'(pair_tr_residual[p][0]) * longint'(pair_tr_decision[p][1]);
-        tap_sum += longint'(pair_tr_first_tap[p]);
+        tap_sum += tap_term[p] * (longint'(decision_last[p]) * longint'(decision_last[p]) +
+            longint'(pair_tr_decision[p][0]) * longint'(pair_tr_decision[p][0]));
       end
     end
-    difference_expected = 2 * detector_sum - tap_sum;
-    scaled_expected = difference_expected * longint'(reg_tr_config.scale[top_tr_training]) -
-        32 * longint'($signed(reg_tr_config.target[top_tr_training]));
-    detector_expected = ((difference_expected * longint'(reg_tr_config.scale[top_tr_training]))
-        >>> 5) - longint'($signed(reg_tr_config.target[top_tr_training]));
+    difference_expected = 8 * detector_sum - tap_sum;
+    scaled_expected = difference_expected * longint'(reg_tr_config.scale[top_tr_training]);
+    detector_expected = (scaled_expected >>> TIMING_SCALE_SHIFT) -
+        longint'($signed(reg_tr_config.target[top_tr_training]));
   end
 
-  assign freq_limit = longint'(reg_tr_config.freq_limit);
+  assign freq_limit = longint'(reg_tr_config.freq_limit) <<< TIMING_FREQ_FRAC;
 
   // Round to nearest even
   function automatic longint round_even(longint value, int shift);
@@ -103,12 +110,14 @@ module bgt_timing_checker
       loop_kp = int'(reg_tr_config.kp_track);
       loop_ki = int'(reg_tr_config.ki_track);
     end
-    freq_sum = longint'(tr_reg_freq) + round_even(detector_expected, loop_ki);
+    freq_sum = longint'(tr_reg_freq) + round_even(detector_expected * 256, loop_ki);
     freq_expected = (freq_sum > freq_limit) ? freq_limit : (freq_sum < -freq_limit) ? -freq_limit :
         freq_sum;
     freq_clamp_expected = (freq_sum != freq_expected);
-    phase_expected = TIMING_PHASE_W'(longint'(tr_reg_phase) + longint'(tr_reg_freq) +
-                                     round_even(detector_expected * 256, loop_kp));
+    phase_coast_expected = TIMING_PHASE_W
+        '(longint'(tr_reg_phase) + round_even(longint'(tr_reg_freq), TIMING_FREQ_FRAC));
+    phase_expected = phase_coast_expected +
+        TIMING_PHASE_W'(round_even(detector_expected * 256, loop_kp));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -136,9 +145,14 @@ module bgt_timing_checker
     end
   end
 
-  // Keep Q, 2 * Z - Q and its scaled form inside their widths
-  a_tap_bound :
-  assert property (tap_sum <= TAP_BOUND && tap_sum >= -TAP_BOUND);
+  // Keep T, Q, 8 * Z - Q, its product with SCALE and D inside their widths
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_tap
+    a_tap_term_bound :
+    assert property (tap_term[p] < TAP_BOUND && tap_term[p] >= -TAP_BOUND);
+  end
+
+  a_tap_sum_bound :
+  assert property (tap_sum < TAP_SUM_BOUND && tap_sum >= -TAP_SUM_BOUND);
 
   a_difference_bound :
   assert property (difference_expected < SUM_BOUND && difference_expected >= -SUM_BOUND);
@@ -232,7 +246,7 @@ module bgt_timing_checker
   a_coast :
   assert property (!seq_tr_reinit && !reg_tr_phase_load && seq_tr_mode == TIMING_COAST |=>
                    tr_reg_phase == $past(
-      tr_reg_phase + TIMING_PHASE_W'(tr_reg_freq)
+      phase_coast_expected
   ) && $stable(
       tr_reg_freq
   ));
@@ -257,24 +271,26 @@ module bgt_timing_checker
 endmodule
 
 bind bgt_timing bgt_timing_checker u_timing_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .pair_tr_residual    (pair_tr_residual),
-    .pair_tr_decision    (pair_tr_decision),
-    .pair_tr_first_tap   (pair_tr_first_tap),
-    .top_tr_training     (top_tr_training),
-    .seq_tr_mode         (seq_tr_mode),
-    .seq_tr_reinit       (seq_tr_reinit),
-    .reg_tr_config       (reg_tr_config),
-    .reg_tr_phase_init   (reg_tr_phase_init),
-    .reg_tr_phase_load   (reg_tr_phase_load),
-    .tr_top_phase        (tr_top_phase),
-    .tr_reg_phase        (tr_reg_phase),
-    .tr_reg_freq         (tr_reg_freq),
-    .tr_reg_slip_forward (tr_reg_slip_forward),
-    .tr_reg_slip_backward(tr_reg_slip_backward),
-    .tr_reg_limit        (tr_reg_limit),
-    .tr_reg_freq_clamp   (tr_reg_freq_clamp),
-    .detector_scale_sum  (detector_scale_sum),
-    .detector_loop_error (detector_loop_error)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .pair_tr_residual      (pair_tr_residual),
+    .pair_tr_decision      (pair_tr_decision),
+    .pair_tr_first_tap     (pair_tr_first_tap),
+    .pair_tr_precursor_tap (pair_tr_precursor_tap),
+    .pair_tr_postcursor_tap(pair_tr_postcursor_tap),
+    .top_tr_training       (top_tr_training),
+    .seq_tr_mode           (seq_tr_mode),
+    .seq_tr_reinit         (seq_tr_reinit),
+    .reg_tr_config         (reg_tr_config),
+    .reg_tr_phase_init     (reg_tr_phase_init),
+    .reg_tr_phase_load     (reg_tr_phase_load),
+    .tr_top_phase          (tr_top_phase),
+    .tr_reg_phase          (tr_reg_phase),
+    .tr_reg_freq           (tr_reg_freq),
+    .tr_reg_slip_forward   (tr_reg_slip_forward),
+    .tr_reg_slip_backward  (tr_reg_slip_backward),
+    .tr_reg_limit          (tr_reg_limit),
+    .tr_reg_freq_clamp     (tr_reg_freq_clamp),
+    .detector_scale_sum    (detector_scale_sum),
+    .detector_loop_error   (detector_loop_error)
 );

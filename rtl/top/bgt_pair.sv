@@ -26,6 +26,8 @@ module bgt_pair
     output soft_symbol_t  [        LANES-1:0]                    pair_seq_residual,
     output pam_code_t     [        LANES-1:0]                    pair_seq_decision,
     output dfe_tap_t                                             pair_tr_first_tap,
+    output ffe_tap_t                                             pair_tr_precursor_tap,
+    output ffe_tap_t                                             pair_tr_postcursor_tap,
     output pair_events_t                                         pair_reg_events,
     output logic          [   COEF_SLOTS-1:0][  COEF_DATA_W-1:0] pair_reg_coef_rdata
 );
@@ -110,6 +112,8 @@ module bgt_pair
       .ffe_reg_coef_rdata   (pair_reg_coef_rdata[COEF_SLOT_FFE]),
       .ffe_dfe_out          (ffe_dfe_out),
       .ffe_reg_sat          (ffe_reg_sat),
+      .ffe_tr_precursor_tap (pair_tr_precursor_tap),
+      .ffe_tr_postcursor_tap(pair_tr_postcursor_tap),
       .reg_ffe_adapt_enable (seq_pair_adapt_ctrl.enable[ADAPT_FFE]),
       .reg_ffe_adapt_step   (seq_pair_adapt_ctrl.step[ADAPT_FFE]),
       .reg_gain_adapt_enable(seq_pair_adapt_ctrl.enable[ADAPT_GAIN]),

@@ -83,6 +83,8 @@ module bgt_top
   soft_symbol_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual;
   pam_code_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision;
   dfe_tap_t [NUM_PAIRS-1:0] pair_tr_first_tap;
+  ffe_tap_t [NUM_PAIRS-1:0] pair_tr_precursor_tap;
+  ffe_tap_t [NUM_PAIRS-1:0] pair_tr_postcursor_tap;
   pam_code_t [NUM_PAIRS-1:0][TX_HIST_DEPTH-1:0] txh_cancel_hist;
   pam_code_t [NUM_PAIRS-1:0][NEXT_FILTERS-1:0][TX_HIST_DEPTH-1:0] txh_nx_hist;
   logic [VALID_COUNT_W-1:0] top_valid_count_s1;
@@ -199,24 +201,26 @@ module bgt_top
 
   // Recover the sampling phase
   bgt_timing u_timing (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .pair_tr_residual    (pair_seq_residual),
-      .pair_tr_decision    (pair_seq_decision),
-      .pair_tr_first_tap   (pair_tr_first_tap),
-      .top_tr_training     (top_dfe_training),
-      .seq_tr_mode         (seq_tr_mode),
-      .seq_tr_reinit       (seq_tr_reinit),
-      .reg_tr_config       (reg_tr_config),
-      .reg_tr_phase_init   (reg_top_port_config.afe_phase),
-      .reg_tr_phase_load   (reg_tr_phase_load),
-      .tr_top_phase        (tr_top_phase),
-      .tr_reg_phase        (tr_reg_phase),
-      .tr_reg_freq         (tr_reg_freq),
-      .tr_reg_slip_forward (tr_reg_slip_forward),
-      .tr_reg_slip_backward(tr_reg_slip_backward),
-      .tr_reg_limit        (tr_reg_limit),
-      .tr_reg_freq_clamp   (tr_reg_freq_clamp)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .pair_tr_residual      (pair_seq_residual),
+      .pair_tr_decision      (pair_seq_decision),
+      .pair_tr_first_tap     (pair_tr_first_tap),
+      .pair_tr_precursor_tap (pair_tr_precursor_tap),
+      .pair_tr_postcursor_tap(pair_tr_postcursor_tap),
+      .top_tr_training       (top_dfe_training),
+      .seq_tr_mode           (seq_tr_mode),
+      .seq_tr_reinit         (seq_tr_reinit),
+      .reg_tr_config         (reg_tr_config),
+      .reg_tr_phase_init     (reg_top_port_config.afe_phase),
+      .reg_tr_phase_load     (reg_tr_phase_load),
+      .tr_top_phase          (tr_top_phase),
+      .tr_reg_phase          (tr_reg_phase),
+      .tr_reg_freq           (tr_reg_freq),
+      .tr_reg_slip_forward   (tr_reg_slip_forward),
+      .tr_reg_slip_backward  (tr_reg_slip_backward),
+      .tr_reg_limit          (tr_reg_limit),
+      .tr_reg_freq_clamp     (tr_reg_freq_clamp)
   );
 
   // Set the AFE gain code
@@ -253,31 +257,33 @@ module bgt_top
     assign reg_pair_coef_select[pair] = (reg_pair_coef_req.pair == PAIR_IDX_W'(pair));
 
     bgt_pair u_pair (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .adc_ffe_sample      (adc_dsp_sample[pair]),
-        .pcs_txh_code        (pcs_dsp_tx_code[pair]),
-        .reg_txh_shaper_main (reg_top_port_config.shaper_main),
-        .reg_txh_shaper_post (reg_top_port_config.shaper_post),
-        .reg_pair_config     (reg_pair_config[pair]),
-        .top_dfe_training    (top_dfe_training),
-        .reg_pair_coef_req   (reg_pair_coef_req),
-        .reg_pair_coef_select(reg_pair_coef_select[pair]),
-        .reg_pair_coef_init  (reg_pair_coef_init),
-        .seq_pair_adapt_ctrl (seq_pair_adapt_ctrl[pair]),
-        .seq_pair_reinit     (seq_pair_reinit),
-        .agc_pair_gain_step  (top_pair_gain_step),
-        .txh_nx_hist         (txh_nx_hist[pair]),
-        .txh_cancel_hist     (txh_cancel_hist[pair]),
-        .txh_dac_word        (dsp_dac_word[pair]),
-        .dsk_pcs_soft        (dsp_dec_soft[pair]),
-        .dsk_pcs_decision    (dsp_dec_symbol[pair]),
-        .pair_seq_error      (pair_seq_error[pair]),
-        .pair_seq_residual   (pair_seq_residual[pair]),
-        .pair_seq_decision   (pair_seq_decision[pair]),
-        .pair_tr_first_tap   (pair_tr_first_tap[pair]),
-        .pair_reg_events     (pair_reg_events[pair]),
-        .pair_reg_coef_rdata (pair_reg_coef_rdata[pair])
+        .clk                   (clk),
+        .rst_n                 (rst_sync_n),
+        .adc_ffe_sample        (adc_dsp_sample[pair]),
+        .pcs_txh_code          (pcs_dsp_tx_code[pair]),
+        .reg_txh_shaper_main   (reg_top_port_config.shaper_main),
+        .reg_txh_shaper_post   (reg_top_port_config.shaper_post),
+        .reg_pair_config       (reg_pair_config[pair]),
+        .top_dfe_training      (top_dfe_training),
+        .reg_pair_coef_req     (reg_pair_coef_req),
+        .reg_pair_coef_select  (reg_pair_coef_select[pair]),
+        .reg_pair_coef_init    (reg_pair_coef_init),
+        .seq_pair_adapt_ctrl   (seq_pair_adapt_ctrl[pair]),
+        .seq_pair_reinit       (seq_pair_reinit),
+        .agc_pair_gain_step    (top_pair_gain_step),
+        .txh_nx_hist           (txh_nx_hist[pair]),
+        .txh_cancel_hist       (txh_cancel_hist[pair]),
+        .txh_dac_word          (dsp_dac_word[pair]),
+        .dsk_pcs_soft          (dsp_dec_soft[pair]),
+        .dsk_pcs_decision      (dsp_dec_symbol[pair]),
+        .pair_seq_error        (pair_seq_error[pair]),
+        .pair_seq_residual     (pair_seq_residual[pair]),
+        .pair_seq_decision     (pair_seq_decision[pair]),
+        .pair_tr_first_tap     (pair_tr_first_tap[pair]),
+        .pair_tr_precursor_tap (pair_tr_precursor_tap[pair]),
+        .pair_tr_postcursor_tap(pair_tr_postcursor_tap[pair]),
+        .pair_reg_events       (pair_reg_events[pair]),
+        .pair_reg_coef_rdata   (pair_reg_coef_rdata[pair])
     );
   end
 
