@@ -1,2 +1,1 @@
-bgt_timing_round.sv
 bgt_timing.sv

@@ -42,6 +42,13 @@ module bgt_timing
   typedef logic signed [DETECTOR_W-1:0] detector_t;
   typedef logic signed [LOOP_STEP_W-1:0] loop_step_t;
   typedef logic [TIMING_PHASE_W-1:0] loop_phase_t;
+
+  localparam int ROUND_SHIFT_W = $clog2(LOOP_STEP_W + 1);
+
+  typedef struct packed {
+    loop_step_t floor;
+    logic       up;
+  } loop_round_t;
   typedef logic signed [TIMING_FREQ_W-1:0] loop_freq_t;
 
   // Taps of T in the order d[1], c[P-1], c[P+1]
@@ -153,6 +160,27 @@ module bgt_timing
     return minus ? ~weighted : weighted;
   endfunction
 
+  // Round to nearest even by a variable shift
+  // The rounding is kept in this module, because a submodule on the loop path would be mapped
+  // against the full clock period on each side of its boundary. The increment is returned as a
+  // bit, so the caller folds it into its own adder.
+  function automatic loop_round_t round_step(loop_step_t value, logic [TIMING_GAIN_W-1:0] shift);
+    logic [ROUND_SHIFT_W-1:0] limited;
+    logic signed [LOOP_STEP_W:0] extended;
+    logic [LOOP_STEP_W:0] below_half_mask;
+    logic half;
+    logic odd;
+    loop_round_t result;
+    limited = (32'(shift) > LOOP_STEP_W) ? ROUND_SHIFT_W'(LOOP_STEP_W) : ROUND_SHIFT_W'(shift);
+    extended = (LOOP_STEP_W + 1)'(value);
+    below_half_mask = ~({(LOOP_STEP_W + 1) {1'b1}} << limited) >> 1;
+    half = (limited == '0) ? 1'b0 : extended[limited-ROUND_SHIFT_W'(1)];
+    odd = extended[limited];
+    result.floor = LOOP_STEP_W'(extended >>> limited);
+    result.up = half && (odd || ((extended & below_half_mask) != '0));
+    return result;
+  endfunction
+
   // Form the Mueller-Muller terms of both symbols
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -234,26 +262,8 @@ module bgt_timing
 
   // Round the integral and proportional steps of D * 256
   assign loop_step_error = LOOP_STEP_W'(detector_loop_error) <<< LOOP_STEP_SHIFT;
-
-  bgt_timing_round #(
-      .WIDTH  (LOOP_STEP_W),
-      .SHIFT_W(TIMING_GAIN_W)
-  ) u_integral_round (
-      .loop_rnd_value(loop_step_error),
-      .loop_rnd_shift(loop_ki),
-      .rnd_loop_floor(loop_integral_floor),
-      .rnd_loop_up   (loop_integral_up)
-  );
-
-  bgt_timing_round #(
-      .WIDTH  (LOOP_STEP_W),
-      .SHIFT_W(TIMING_GAIN_W)
-  ) u_proportional_round (
-      .loop_rnd_value(loop_step_error),
-      .loop_rnd_shift(loop_kp),
-      .rnd_loop_floor(loop_proportional_floor),
-      .rnd_loop_up   (loop_proportional_up)
-  );
+  assign {loop_integral_floor, loop_integral_up} = round_step(loop_step_error, loop_ki);
+  assign {loop_proportional_floor, loop_proportional_up} = round_step(loop_step_error, loop_kp);
 
   // Integrate the frequency
   assign loop_freq_sum = FREQ_SUM_W'(tr_reg_freq) + FREQ_SUM_W'(loop_integral_floor) +
@@ -288,15 +298,9 @@ module bgt_timing
   end
 
   // Round the frequency to the phase LSB
-  bgt_timing_round #(
-      .WIDTH  (TIMING_FREQ_W),
-      .SHIFT_W(TIMING_GAIN_W)
-  ) u_freq_round (
-      .loop_rnd_value(tr_reg_freq),
-      .loop_rnd_shift(TIMING_GAIN_W'(TIMING_FREQ_FRAC)),
-      .rnd_loop_floor(loop_freq_floor),
-      .rnd_loop_up   (loop_freq_up)
-  );
+  assign loop_freq_floor = tr_reg_freq >>> TIMING_FREQ_FRAC;
+  assign loop_freq_up = tr_reg_freq[TIMING_FREQ_FRAC-1] &&
+      (tr_reg_freq[TIMING_FREQ_FRAC] || (tr_reg_freq[TIMING_FREQ_FRAC-2:0] != '0));
 
   // Advance the phase modulo one turn of codes
   assign loop_phase_coast = tr_reg_phase + loop_phase_t'(loop_freq_floor) +
