@@ -130,10 +130,11 @@ module bgt_seq
 
   // Set the timing mode
   assign timing_coast = |(ovl_seq_active & reg_seq_config.timing_pairs);
-  assign timing_track_coast = |(sts_seq_failing & reg_seq_config.timing_pairs);
+  assign timing_track_coast = |(sts_seq_failing & reg_seq_config.timing_pairs
+      & reg_seq_config.status_pairs) && (phs_seq_phase != PHASE_IDLE);
 
-  // Coast in TRACK, and only there, while a timing pair fails, so that the loop keeps its frequency
-  // while the decisions may not follow the partner.
+  // Coast in TRACK, and only there, while a counted timing pair fails outside IDLE, so that the
+  // loop keeps its frequency while the decisions may not follow the partner.
   always_comb begin
     seq_tr_mode = mode_timing;
     if (phs_seq_role == ROLE_LEADER) begin
