@@ -184,6 +184,21 @@ their printout.
    * - ``afe_loop_model``
      - the testbench's own AFE model with the phase steered by register at
        +150 and -150 ppm
+   * - ``replug_retrain``
+     - leader at 0 m, OK in DATA, then the echo and NEXT of the channel arrive
+       3 symbols later as after a replug: the MSE of a pair rises above
+       MSE_FAIL, the status drops, one retrain is counted, PHY control takes
+       the port through IDLE once and the leader is OK again within 300,000
+       symbols of the new training start; CNT_MAXWAIT stays 0 in DATA
+   * - ``full_scale_startup_leader``, ``full_scale_startup_follower``
+     - start-up at 0 m under PHY control with the echo and NEXT scaled by 0.25,
+       so the partner is 12 to 14 dB above them, and the gain-loop band at 384
+       to 480, so the ADC runs near full scale; OK within 300,000 symbols of
+       training start (the follower at its second OK, at +150 ppm) and an ADC
+       peak of at least 384 in DATA
+   * - ``startup_half_gain``
+     - leader start-up at 0 m with GAIN_INIT and every gain trim at 1.5, half
+       the reset value, OK within 300,000 symbols of training start
 
 Register, reset and rule tests
 ------------------------------
@@ -221,6 +236,15 @@ Register, reset and rule tests
        update of the pair during the hold-off, no status drop
    * - ``partner_silent``
      - the partner going silent in DATA drops the status and counts a retrain
+   * - ``sustained_overload``
+     - leader in DATA at 0 m with the partner's signal at 32 times its level:
+       30 episodes of 200 cycles, then a run without a break. A monitor of the
+       ADC port predicts the hold-offs, the overloaded rule, the rail steps, the
+       gain code and the compensations. CNT_OVERLOAD, CNT_RAIL_STEP and the gain
+       code must match it. The status must stay OK through the episodes and
+       drop in exactly the cycle that the overloaded rule gives in the run
+       without a break. Coefficients of pair 0 read twice in one hold-off must
+       not change, except the gain trim by its compensations
    * - ``drift_echo``, ``drift_next``, ``drift_ffe``, ``drift_dfe``,
        ``drift_gain``
      - one unit adapting alone at its finest usable step with a zero-mean

@@ -28,6 +28,7 @@ class bgt_tb_channel;
   bgt_tb_rng rng;
 
   // Stimulus levels and the echo-path change of a replug
+  real partner_scale;
   real fext_scale;
   real noise_scale;
   real echo_scale;
@@ -40,6 +41,7 @@ class bgt_tb_channel;
     next_on = 1;
     fext_on = 1;
     noise_on = 1;
+    partner_scale = 1.0;
     fext_scale = 1.0;
     noise_scale = 1.0;
     echo_scale = 1.0;
@@ -199,7 +201,7 @@ class bgt_tb_channel;
   function real sample (int pair, longint index, int position, real partner_time);
     real value;
     value = 0.0;
-    if (partner_on) value += far_end(pair, partner_time);
+    if (partner_on) value += partner_scale * far_end(pair, partner_time);
     if (echo_on) value += echo_scale * local_path(pair, pair, index, position);
     if (next_on)
       for (int source = 0; source < NUM_PAIRS; source++)

@@ -905,6 +905,7 @@ package bgt_tests_pkg;
   `include "bgt_tests_targets.svh"
   `include "bgt_tests_startup.svh"
   `include "bgt_tests_regs.svh"
+  `include "bgt_tests_corner.svh"
 
   task automatic run_test(bgt_tb_env env, string name);
     env.cycles(1);
@@ -967,6 +968,11 @@ package bgt_tests_pkg;
       "drift_ffe": test_drift(env, 2);
       "drift_dfe": test_drift(env, 3);
       "drift_gain": test_drift(env, 4);
+      "replug_retrain": test_replug_retrain(env);
+      "sustained_overload": test_sustained_overload(env);
+      "full_scale_startup_leader": test_full_scale_startup(env, 1'b1);
+      "full_scale_startup_follower": test_full_scale_startup(env, 1'b0);
+      "startup_half_gain": test_startup_half_gain(env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     env.cycles(20);
