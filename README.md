@@ -146,8 +146,9 @@ loop +4.87 ns of setup slack.
 
 | Issue | Reason |
 |---|---|
-| The follower never qualifies in SILENT: its timing loop does not lock, the phase command keeps moving and the slicer SNR stays at 10 to 12 dB (`startup_follower_*`, `phase_wraps`, `data_transition`, `follower_reset`, `role_change` fail and are listed in `dv/tests/known_failures.txt`) | the Mueller-Muller detector works on the FFE output with TARGET 0, but the adapting FFE precursor taps keep the first precursor near zero while the DFE carries the first postcursor, so the detector keeps the sign of the first postcursor, the frequency winds up past the one-code-per-cycle slew and the loop has no lock point. A double-precision study of the loop in NumPy (outside the repository, one pair's response on all four pairs, SILENT only) reproduced the runaway from 2 of 4 starting phases at 0 m and from every start at 100 m; a TARGET that follows the mean of the DFE's first taps locked from every start (39.4 to 39.9 dB at 0 m, 32.0 dB at 100 m). That change is not built |
+| The follower never qualifies in SILENT: its timing loop does not lock, the phase command keeps moving and the slicer SNR stays at 10 to 12 dB (`startup_follower_*`, `full_scale_startup_follower`, `phase_wraps`, `data_transition`, `follower_reset`, `role_change` fail and are listed in `dv/tests/known_failures.txt`) | the Mueller-Muller detector works on the FFE output with TARGET 0, but the adapting FFE precursor taps keep the first precursor near zero while the DFE carries the first postcursor, so the detector keeps the sign of the first postcursor, the frequency winds up past the one-code-per-cycle slew and the loop has no lock point. A double-precision study of the loop in NumPy (outside the repository, one pair's response on all four pairs, SILENT only) reproduced the runaway from 2 of 4 starting phases at 0 m and from every start at 100 m; a TARGET that follows the mean of the DFE's first taps locked from every start (39.4 to 39.9 dB at 0 m, 32.0 dB at 100 m). That change is not built |
 | The leader does not reach Loc_rcvr_status OK at 50 and 100 m, and at 0 m pair 0 still makes decision errors in DATA (`startup_leader_*`, `startup_snr_*` listed) | at the leader's fixed sampling phase pair 0 (and pair 2 at 100 m) cannot be equalized with the FFE main tap fixed at tap 4 and 1.0, and stays near 6 to 8 dB. The double-precision LMS model of the same architecture shows the same, so it is a property of the architecture, not of the fixed-point design. A main-tap position per pair, or a phase search by the leader, would remove it |
+| At 0 m the leader also stays NOT_OK with the echo and NEXT 12 dB lower or with the gain trim starting at half of GAIN_INIT (`full_scale_startup_leader`, `startup_half_gain` listed) | pair 0 stays near 6 dB as at 50 m. The double-precision LMS model shows the same in both cases, and reaches OK only from the reset starting gain with the nominal echo, so the leader at 0 m escapes the pair 0 limit only from some starting conditions |
 | The steady-state SNR target against the double-precision model of the same architecture is not met in CI (`adapt_lms_*` listed) | the LMS model does not settle within the 32,768 DATA cycles that CI generates; one run at 0 m against a settled 65,536-cycle model file put the block within -0.45 to +0.16 dB of it. At 50 and 100 m the model itself ends 0.8 to 2.4 dB below the MMSE figure with the reset schedule |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level |
