@@ -570,10 +570,10 @@
     end else begin
       first_ok = first_ok_after(env, env.phy.link_start);
       drop = first_drop_after(env, env.phy.training_entry);
-      ok = first_ok_after(env, env.phy.training_entry);
+      ok = first_ok_after(env, (drop >= 0) ? drop : env.phy.training_entry + 1);
       env.note($sformatf("%s: first OK at cycle %0d, TRAINING at %0d, drop at %0d, second OK at %0d",
                          label, first_ok, env.phy.training_entry, drop, ok));
-      env.check(first_ok >= 0 && first_ok < env.phy.training_entry, $sformatf(
+      env.check(first_ok >= 0 && first_ok <= env.phy.training_entry, $sformatf(
                 "%s: no OK in SILENT before TRAINING", label));
       env.check(drop >= 0 && drop - env.phy.training_entry <= STATUS_DROP_CYCLES, $sformatf(
                 "%s: the status did not drop on entry to TRAINING", label));

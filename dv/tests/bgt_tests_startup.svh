@@ -243,7 +243,9 @@
 
     first_ok  = first_ok_after(env, env.phy.link_start);
     drop      = first_drop_after(env, env.phy.training_entry);
-    second_ok = first_ok_after(env, env.phy.training_entry);
+    // PHY control enters TRAINING in the cycle in which it sees the first OK,
+    // so the second OK is the first one after the drop
+    second_ok = first_ok_after(env, (drop >= 0) ? drop : env.phy.training_entry + 1);
     env.note($sformatf(
              "%s: first OK at cycle %0d, TRAINING at %0d, drop at %0d, second OK at %0d, DATA at %0d",
              label,
@@ -253,7 +255,7 @@
              second_ok,
              env.phy.data_entry
              ));
-    env.check(first_ok >= 0 && first_ok < env.phy.training_entry, $sformatf(
+    env.check(first_ok >= 0 && first_ok <= env.phy.training_entry, $sformatf(
               "%s: no OK in SILENT before TRAINING", label));
     env.check(drop >= 0 && drop - env.phy.training_entry <= STATUS_DROP_CYCLES, $sformatf(
               "%s: the status did not drop on entry to TRAINING", label));
