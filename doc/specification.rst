@@ -676,10 +676,13 @@ and ADAPT_STEP) gives:
 * the timing mode of cycle ``c``, forced to HOLD for the leader, to COAST
   when the mode is ACQUIRE or TRACK and the overload hold-off of any pair in
   TIMING_PAIRS is active, and to COAST when the mode is TRACK, the phase is
-  SILENT, TRAINING or DATA, and any pair in both TIMING_PAIRS and
-  STATUS_PAIRS is failing in cycle ``c`` (see `Loc_rcvr_status`_), so that the
-  loop keeps its frequency while the decisions may not follow the partner.
-  These rules apply in software mode as well,
+  SILENT, TRAINING or DATA, at least one pair is in both TIMING_PAIRS and
+  STATUS_PAIRS, and every such pair is failing in cycle ``c`` (see
+  `Loc_rcvr_status`_), so that the loop keeps its frequency while the
+  decisions may not follow the partner. A single failing pair does not stop
+  the loop, because the phase of the other pairs would then drift with the
+  frequency error and they would fail in turn. These rules apply in software
+  mode as well,
 * the gain loop mode: off, on (AGC set), or down only (AGC and AGC_DOWN_ONLY
   set),
 * STATUS_HOLD, which keeps Loc_rcvr_status as it is, except where it is
@@ -809,9 +812,9 @@ CTRL.WARM_RESTART says, because the filters that failed to train are then
 better started afresh. Training therefore retries at maxwait intervals and never
 stops, and a replug in DATA counts no expiry. Note that a maxwait restart in
 TRAINING keeps ``PHI`` and ``I``, and no step of the follower's TRAINING
-schedule acquires. A follower whose timing has lost the partner in TRAINING
-stays failing, so its loop keeps coasting, and it recovers only through IDLE,
-which PHY control enters when its own link timer expires.
+schedule acquires. A follower whose timing has lost the partner on every pair
+in TRAINING stays failing, so its loop keeps coasting, and it recovers only
+through IDLE, which PHY control enters when its own link timer expires.
 
 Restarts
 ~~~~~~~~
