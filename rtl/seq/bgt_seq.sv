@@ -53,6 +53,7 @@ module bgt_seq
   logic [NUM_PAIRS-1:0] sts_seq_failing;
   logic timing_coast;
   logic timing_track_coast;
+  logic [NUM_PAIRS-1:0] timing_counted;
   logic [NUM_PAIRS-1:0] average_enable;
 
   // Track the phase of the previous cycle
@@ -130,11 +131,12 @@ module bgt_seq
 
   // Set the timing mode
   assign timing_coast = |(ovl_seq_active & reg_seq_config.timing_pairs);
-  assign timing_track_coast = |(sts_seq_failing & reg_seq_config.timing_pairs
-      & reg_seq_config.status_pairs) && (phs_seq_phase != PHASE_IDLE);
+  assign timing_counted = reg_seq_config.timing_pairs & reg_seq_config.status_pairs;
+  assign timing_track_coast = (timing_counted != '0)
+      && ((sts_seq_failing & timing_counted) == timing_counted) && (phs_seq_phase != PHASE_IDLE);
 
-  // Coast in TRACK, and only there, while a counted timing pair fails outside IDLE, so that the
-  // loop keeps its frequency while the decisions may not follow the partner.
+  // Coast in TRACK, and only there, while every counted timing pair fails outside IDLE, so that
+  // the loop keeps its frequency while the decisions may not follow the partner.
   always_comb begin
     seq_tr_mode = mode_timing;
     if (phs_seq_role == ROLE_LEADER) begin

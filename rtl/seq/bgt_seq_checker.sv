@@ -444,8 +444,9 @@ module bgt_seq_checker
   assign timing_source = reg_seq_config.software ? reg_seq_config.software_ctrl.timing :
       step_ctrl.timing;
   assign timing_holdoff = |(holdoff_expected & reg_seq_config.timing_pairs);
-  assign timing_failing = |(failing_expected & reg_seq_config.timing_pairs
-      & reg_seq_config.status_pairs) && (phs_seq_phase != PHASE_IDLE);
+  assign timing_failing = ((reg_seq_config.timing_pairs & reg_seq_config.status_pairs) != '0)
+      && ((~failing_expected & reg_seq_config.timing_pairs & reg_seq_config.status_pairs) == '0)
+      && (phs_seq_phase != PHASE_IDLE);
 
   always_comb begin
     timing_expected = timing_source;
