@@ -585,11 +585,13 @@ function automatic void load_early_track(bgt_ref_model model);
   model.set_register(0, ADDR_TIMING_TARGET, 'hFC18_FC18);
 endfunction
 
-// TRACK coasts while a pair in TIMING_PAIRS and STATUS_PAIRS is failing outside IDLE
+// TRACK coasts while every pair in TIMING_PAIRS and STATUS_PAIRS is failing outside IDLE
 task automatic failing_coast_cases();
-  bgt_ref_model in_mask = new();
+  bgt_ref_model one_failing = new();
+  bgt_ref_model both_failing = new();
   bgt_ref_model out_of_mask = new();
   bgt_ref_model not_counted = new();
+  bgt_ref_model none_counted = new();
   bgt_ref_model idle_track = new();
   bgt_ref_model silent_track = new();
   bgt_ref_model relaxed = new();
@@ -597,19 +599,29 @@ task automatic failing_coast_cases();
   phase_change_t phases[$];
   port_event_t events[$];
   int words[NUM_PAIRS][LANES] = '{'{0, 0}, '{0, 0}, '{128, 128}, '{0, 0}};
+  int both_words[NUM_PAIRS][LANES] = '{'{128, 128}, '{0, 0}, '{128, 128}, '{0, 0}};
 
   $display("smoke: failing pair cases");
   phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_SILENT)};
-  constant_input(events, words, 40);
 
-  // Pair 2 fails with A_mse = 128**2 * 256 and counts for the status with pair 0
-  load_failing_pair(in_mask, 'hF, 'h5);
-  expect_value("ACQUIRE step with a failing timing pair", 8000, freq_step(
-               in_mask, phases, events, 28));
-  expect_value("TIMING_FREQ kept in the forced COAST", 240000, int'(read_at(
-               in_mask, phases, events, 33, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE step in the forced COAST", 938, phase_step(in_mask, phases, events, 33
-               ));
+  // Drive pairs 0 and 2 so that both fail with A_mse = 128**2 * 256, the tap terms staying 0
+  constant_input(events, both_words, 40);
+  load_failing_pair(both_failing, 'hF, 'h5);
+  expect_value("ACQUIRE step with both counted pairs failing", 8000, freq_step(
+               both_failing, phases, events, 28));
+  expect_value("TIMING_FREQ kept with both counted pairs failing", 240000, int'(read_at(
+               both_failing, phases, events, 33, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE step with both counted pairs failing", 938, phase_step(
+               both_failing, phases, events, 33));
+
+  // Fail pair 2 alone beside a healthy pair 0: TRACK runs with I += 125, PHI += 938 + 2000
+  events = '{};
+  constant_input(events, words, 40);
+  load_failing_pair(one_failing, 'hF, 'h5);
+  expect_value("TRACK step with one of two counted pairs failing", 125, freq_step(
+               one_failing, phases, events, 31));
+  expect_value("TRACK phase step with one of two counted pairs failing", 2938, phase_step(
+               one_failing, phases, events, 32));
 
   // Pair 2 outside TIMING_PAIRS: TRACK runs with I += 125, and PHI += 938 + 2000 from I = 240250
   load_failing_pair(out_of_mask, 'hB, 'h1);
@@ -624,6 +636,13 @@ task automatic failing_coast_cases();
                not_counted, phases, events, 31));
   expect_value("TRACK phase step with the failing pair outside STATUS_PAIRS", 2938, phase_step(
                not_counted, phases, events, 32));
+
+  // Count pair 2 alone for the status and leave it out of TIMING_PAIRS: no pair is in both masks
+  load_failing_pair(none_counted, 'hB, 'h4);
+  expect_value("TRACK step with no pair in both masks", 125, freq_step(
+               none_counted, phases, events, 31));
+  expect_value("TRACK phase step with no pair in both masks", 2938, phase_step(
+               none_counted, phases, events, 32));
 
   // Every pair fails on its reset averages, which IDLE ignores: I += 125, PHI += 32 + 2000
   phases = '{phase_from(0, PHASE_IDLE)};

@@ -139,7 +139,8 @@ class bgt_ref_seq;
     longint signal_min = longint'(regs.word(training ? ADDR_SIGNAL_TRAINING : ADDR_SIGNAL_PAM5));
     int mode;
     bit coast = 0;
-    bit failing_timing_pair = 0;
+    bit counted_timing_pair = 0;
+    bit counted_all_failing = 1;
     bit good_all = 1;
     bit far_all = 1;
     bit failing[NUM_PAIRS];
@@ -163,12 +164,15 @@ class bgt_ref_seq;
     end
 
     // Failing pairs of this cycle
+    // TRACK is forced to COAST only while every pair in both masks fails. One failing pair must
+    // not stop the loop, because the phase of the healthy pairs would drift with the frequency error.
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       bit overloaded = fires(holdoff_run[pair], holdoff[pair], overload_hold);
       failing[pair] = average_mse[pair] > mse_fail || average_signal[pair] < signal_min ||
           overloaded;
-      if (!idle && failing[pair] && timing_pairs[pair] && status_pairs[pair]) begin
-        failing_timing_pair = 1;
+      if (timing_pairs[pair] && status_pairs[pair]) begin
+        counted_timing_pair = 1;
+        if (!failing[pair]) counted_all_failing = 0;
       end
     end
 
@@ -184,7 +188,8 @@ class bgt_ref_seq;
     if (role == int'(ROLE_LEADER)) mode = int'(TIMING_HOLD);
     else if (coast && (mode == int'(TIMING_ACQUIRE) || mode == int'(TIMING_TRACK))) begin
       mode = int'(TIMING_COAST);
-    end else if (failing_timing_pair && mode == int'(TIMING_TRACK)) begin
+    end else if (!idle && counted_timing_pair && counted_all_failing &&
+                 mode == int'(TIMING_TRACK)) begin
       mode = int'(TIMING_COAST);
     end
     timing_mode = mode;
