@@ -7,7 +7,9 @@ only the faults that a case could show were reported. A second reading of the pl
 more cases. When the start-up sequencer, timing recovery and gain loop were
 specified, their documents were reviewed the same way (cases 19 to 30), and
 the double-precision model of the architecture and the first start-up runs
-found cases 31 to 34. The table keeps each failing case, its severity, the fix now in the
+found cases 31 to 34. The changes to the timing detector, to the forced coast
+of the timing loop and to the leader's schedule were reviewed the same way
+(cases 35 to 42). The table keeps each failing case, its severity, the fix now in the
 specification, and the test or run that covers it. The tests are described in the
 test plan (``doc/test_plan.rst``).
 
@@ -165,16 +167,17 @@ test plan (``doc/test_plan.rst``).
      - high
      - Overload that lasts longer than a programmed time (longer than a
        64-symbol burst) counts as a failing pair and drops the status.
-     - The overloaded rule is built and checked by the sequencer checker; no
-       top-level test of sustained clipping after a replug is run yet.
+     - The overloaded rule is built and checked by the sequencer checker, and
+       ``sustained_overload`` predicts the drop from the ADC port and sees it
+       in the same cycle.
    * - 18
      - The leader held its cancellers while the gain trim and FFE ahead of them
        adapted, so a trim change left a large echo error and wrong decisions.
      - high
-     - Echo and NEXT keep adapting from the residual error while gain trim,
-       FFE and DFE acquire, so they follow the changes ahead of them.
-     - Step 12 of the reset schedule; ``startup_leader_0m``. A start-up that
-       needs a gain trim of about one half is not run yet.
+     - Echo and NEXT keep adapting from the residual error while the gain
+       trim and DFE acquire, so they follow the changes ahead of them.
+     - Step 12 of the reset schedule; ``startup_leader_0m``,
+       ``startup_half_gain``.
    * - 19
      - A pair whose ADC clipped froze its averages at good values, so the
        status could go OK with the ADC saturated.
@@ -269,21 +272,23 @@ test plan (``doc/test_plan.rst``).
        so a detector with TARGET 0 keeps the sign of the first postcursor and
        the phase keeps moving.
      - high
-     - Not fixed. A double-precision study of the loop found that a target
-       that follows the mean of the DFE's first taps locks from every start at
-       0 and 100 m, where holding the FFE, holding its first precursor tap or
-       smaller gains do not.
-     - ``startup_follower_*`` and the other follower tests fail (listed
-       known failures).
+     - The detector subtracts the DFE's first taps and adds the FFE taps next
+       to the main tap, each weighted by the decisions (cases 35 and 36).
+     - ``startup_follower_50m`` and ``full_scale_startup_follower`` lock and
+       reach DATA with no decision error; timing unit testbench.
    * - 33
      - With the FFE main tap fixed at tap 4 and the leader's phase fixed, a
        pair whose pulse peaks near tap 3 cannot be equalized; pair 0 stays
        near 7 dB at 50 m in the block and in the double-precision model.
      - high
-     - Not fixed. A main-tap position per pair or a phase search by the
-       leader would remove it.
-     - ``startup_leader_50m``, ``startup_leader_100m`` (listed known
-       failures).
+     - Partly fixed. The double-precision model showed that the eye is closed
+       at the start of acquisition where two samples at the pulse peak are
+       nearly equal, and that an FFE adapting on such decisions falls into a
+       state of least output power. The leader's FFE is now held in step 12
+       while the DFE and gain trim acquire (case 42). A main-tap position per
+       pair does not help, because the starting delay moves with it.
+     - ``startup_leader_0m`` passes and ``startup_leader_50m`` reaches OK;
+       100 m is still listed.
    * - 34
      - The far-end flag was set by the leader's own uncancelled echo, so the
        leader left its echo steps at their minimum length.
@@ -291,3 +296,72 @@ test plan (``doc/test_plan.rst``).
      - The far-end run counts only in steps with EXIT_FAR_END.
      - ``startup_leader_0m`` (far end set after the partner starts),
        sequencer checker (``a_far_end_next``).
+   * - 35
+     - With only the DFE's first taps subtracted, the FFE re-nulls the first
+       precursor at any phase, so the loop still has no restoring force and a
+       nonzero TARGET makes the phase slew. A study at -150 ppm lost lock in 3
+       of 6 runs at 0 m.
+     - high
+     - The FFE taps next to the main tap enter the detector
+       (``T = d[1] - c[P-1] + c[P+1]``). They are the FFE's own state, so only
+       the phase can balance them. A study with this term locked in 72 of 72
+       runs at 0, 50 and 100 m, +150 and -150 ppm, four starting phases.
+     - Timing unit testbench (``tap_weights``, ``first_tap_extremes``);
+       ``startup_follower_50m``.
+   * - 36
+     - The first-tap term kept pulling when the decisions stopped following
+       the partner. With the partner lost in DATA it moved the phase by about
+       121 codes and wound ``I`` before the status dropped, and the follower's
+       step 3, with its echo uncancelled, moved the phase by about 38 codes.
+     - high
+     - Each term is weighted by the square of the decision that ``z`` pairs
+       it with, so ``D`` is ``-TARGET`` when every decision is 0. Step 3
+       coasts, and TRACK is forced to COAST while every counted timing pair
+       fails.
+     - Model smoke cases of the failing-pair group; sequencer checker
+       (``a_timing_mode``); ``partner_silent``.
+   * - 37
+     - The new term had no format, and the unit table did not route ``d[1]``.
+     - low
+     - Every new node has its format and bound, and the unit table routes
+       ``d[1]``, ``c[P-1]`` and ``c[P+1]``.
+     - Timing checker bounds.
+   * - 38
+     - A lowered FREQ_LIMIT did not reach COAST or HOLD, so ``|I|`` could stay
+       above it and a checker of ``|I| <= L`` in every cycle would fail.
+     - low
+     - The specification states that the limit is applied by the ACQUIRE and
+       TRACK updates only.
+     - Timing unit testbench (``freq_limit``).
+   * - 39
+     - ``I`` at ``2**-16`` code per cycle left the integrator a few
+       thousandths of a code per cycle off in TRACK, because the integral
+       steps fell below one LSB, and COAST then drifted by about 48 codes in
+       20,000 cycles.
+     - medium
+     - ``I`` carries 8 more fraction bits (s32, ``2**-24`` code per cycle).
+     - Timing unit testbench (``coast_rounding``).
+   * - 40
+     - A pair in TIMING_PAIRS but not in STATUS_PAIRS (an open pair) forced the
+       loop to coast for ever, and the rule was undefined in IDLE.
+     - medium
+     - Only pairs in both masks count, and the rule applies in SILENT,
+       TRAINING and DATA, also in software mode.
+     - Model smoke cases (status mask, IDLE); sequencer checker.
+   * - 41
+     - One pair stuck at 6 dB kept the loop coasting, so the phase of the
+       other pairs drifted with the frequency error and they failed in turn
+       (follower at 0 m, seen at the top level).
+     - high
+     - COAST is forced only while every counted timing pair fails. A follower
+       whose timing has lost every pair in TRAINING recovers only through
+       IDLE, which the specification states.
+     - ``startup_follower_0m``.
+   * - 42
+     - Where the leader's fixed phase puts two nearly equal samples at a
+       pair's pulse peak, the FFE adapting in step 12 on decisions that did
+       not yet follow the partner fell into a state of least output power.
+     - high
+     - The FFE is held in step 12 and starts in step 13.
+     - ``startup_leader_0m``, ``startup_leader_50m``; double-precision model
+       (OK at 76,800 symbols at 0 m and 123,904 at 50 m).

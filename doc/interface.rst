@@ -267,8 +267,8 @@ state except the two cases in `Wait states`_.
        [5] AGC: gain loop on; [6] AGC_DOWN_ONLY;
        [8] RESIDUAL: echo and NEXT adapt from the residual instead of the
        slicer error; [10:9] TIMING_MODE: 0 HOLD, 1 ACQUIRE, 2 TRACK, 3 COAST
-       (forced to COAST on an overload hold-off or a failing pair as the
-       specification states);
+       (forced to COAST on an overload hold-off, or while every counted timing
+       pair fails, as the specification states);
        [31] SOFTWARE: these fields and ADAPT_STEP replace the schedule's
    * - 0x074
      - ADAPT_STEP
