@@ -37,6 +37,12 @@ module bgt_dfe_lms
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic signed [UPDATE_W-1:0] update_t;
 
+  typedef struct packed {
+    logic    high;
+    logic    low;
+    update_t value;
+  } limit_t;
+
   if (LANES != 2) begin : g_lane_check
     $error("bgt_dfe_lms updates two symbols per cycle, not %0d", LANES);
   end
@@ -60,9 +66,19 @@ module bgt_dfe_lms
     endcase
   endfunction
 
-  // Test the tap range
-  function automatic logic out_of_range(update_t value);
-    return value > UPDATE_MAX || value < UPDATE_MIN;
+  // Test a base plus a step against both limits
+  // The limits are taken off the base, which is ready before the step, so each test is an adder
+  // beside the sum rather than a compare after it.
+  function automatic logic above_range(update_t base, update_t step);
+    update_t distance;
+    distance = (base - UPDATE_MAX - 1) + step;
+    return !distance[UPDATE_W-1];
+  endfunction
+
+  function automatic logic below_range(update_t base, update_t step);
+    update_t distance;
+    distance = (base - UPDATE_MIN) + step;
+    return distance[UPDATE_W-1];
   endfunction
 
   // Compute the four steps of each symbol
@@ -80,45 +96,63 @@ module bgt_dfe_lms
     update_t coef_s2;
     delta_t  even_delta_s2;
     delta_t  odd_delta_s2;
-    update_t even_sum_s2;
-    update_t odd_from_coef_s2;
+    logic    even_high_s2;
+    logic    even_low_s2;
+    update_t odd_base_s2;
     update_t odd_from_max_s2;
     update_t odd_from_min_s2;
-    update_t odd_sum_s2;
+    limit_t  odd_sum_from_coef_s2;
+    limit_t  odd_sum_from_max_s2;
+    limit_t  odd_sum_from_min_s2;
+    limit_t  odd_sum_s2;
 
     assign coef_s2 = UPDATE_W'($signed(bank_lms_coef_stored[k]));
     assign even_delta_s2 = select_delta(dfe_lms_history_s2[k+1], error_delta_s2[EVEN]);
     assign odd_delta_s2 = select_delta(dfe_lms_history_s2[k], error_delta_s2[ODD]);
 
-    // Form the odd sum from the tap and from both limits at once, and let the even clamp only
-    // select among them. This keeps one adder and one clamp in the cycle instead of two each.
-    assign even_sum_s2 = coef_s2 + UPDATE_W'(even_delta_s2);
-    assign odd_from_coef_s2 = coef_s2 + UPDATE_W'(even_delta_s2) + UPDATE_W'(odd_delta_s2);
+    // Form the odd sum from the tap and from both limits at once, each with its own range test,
+    // and let the even clamp only select among them. This keeps one adder and no compare in
+    // series after the steps.
+    assign even_high_s2 = above_range(coef_s2, UPDATE_W'(even_delta_s2));
+    assign even_low_s2 = below_range(coef_s2, UPDATE_W'(even_delta_s2));
+
+    assign odd_base_s2 = coef_s2 + UPDATE_W'(even_delta_s2);
     assign odd_from_max_s2 = UPDATE_MAX + UPDATE_W'(odd_delta_s2);
     assign odd_from_min_s2 = UPDATE_MIN + UPDATE_W'(odd_delta_s2);
 
+    assign odd_sum_from_coef_s2.value = odd_base_s2 + UPDATE_W'(odd_delta_s2);
+    assign odd_sum_from_coef_s2.high = above_range(odd_base_s2, UPDATE_W'(odd_delta_s2));
+    assign odd_sum_from_coef_s2.low = below_range(odd_base_s2, UPDATE_W'(odd_delta_s2));
+    assign odd_sum_from_max_s2.value = odd_from_max_s2;
+    assign odd_sum_from_max_s2.high = above_range(UPDATE_MAX, UPDATE_W'(odd_delta_s2));
+    assign odd_sum_from_max_s2.low = below_range(UPDATE_MAX, UPDATE_W'(odd_delta_s2));
+    assign odd_sum_from_min_s2.value = odd_from_min_s2;
+    assign odd_sum_from_min_s2.high = above_range(UPDATE_MIN, UPDATE_W'(odd_delta_s2));
+    assign odd_sum_from_min_s2.low = below_range(UPDATE_MIN, UPDATE_W'(odd_delta_s2));
+
     always_comb begin
-      if (even_sum_s2 > UPDATE_MAX) begin
-        odd_sum_s2 = odd_from_max_s2;
-      end else if (even_sum_s2 < UPDATE_MIN) begin
-        odd_sum_s2 = odd_from_min_s2;
+      if (even_high_s2) begin
+        odd_sum_s2 = odd_sum_from_max_s2;
+      end else if (even_low_s2) begin
+        odd_sum_s2 = odd_sum_from_min_s2;
       end else begin
-        odd_sum_s2 = odd_from_coef_s2;
+        odd_sum_s2 = odd_sum_from_coef_s2;
       end
     end
 
-    assign tap_clamp_s2[EVEN][k] = out_of_range(even_sum_s2);
+    // Replace a value out of range by its limit
+    always_comb begin
+      if (odd_sum_s2.high) begin
+        lms_bank_coef_value[k] = DFE_COEF_W'(UPDATE_MAX);
+      end else if (odd_sum_s2.low) begin
+        lms_bank_coef_value[k] = DFE_COEF_W'(UPDATE_MIN);
+      end else begin
+        lms_bank_coef_value[k] = DFE_COEF_W'(odd_sum_s2.value);
+      end
+    end
 
-    bgt_coef_clamp #(
-        .VALUE_W(UPDATE_W),
-        .COEF_W (DFE_COEF_W),
-        .LOW    (longint'(UPDATE_MIN)),
-        .HIGH   (longint'(UPDATE_MAX))
-    ) u_clamp (
-        .sum_clamp_value(odd_sum_s2),
-        .clamp_sum_coef (lms_bank_coef_value[k]),
-        .clamp_sum_hit  (tap_clamp_s2[ODD][k])
-    );
+    assign tap_clamp_s2[EVEN][k] = even_high_s2 || even_low_s2;
+    assign tap_clamp_s2[ODD][k] = odd_sum_s2.high || odd_sum_s2.low;
 
     assign lms_bank_coef_update[k] = reg_lms_enable;
   end
