@@ -54,10 +54,13 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
   thresholds per symbol set, minwait and maxwait, warm and cold restart, a
   retrain command, and an overload hold-off that follows each rail sample
   through the pipeline.
-- Timing recovery: Mueller-Muller detector over a register mask of pairs, a
-  second-order loop with acquire and track gains, a modular phase with 16
-  fraction bits, a command slewed one code per cycle, slips counted each way.
-  The leader holds its programmed phase.
+- Timing recovery: Mueller-Muller detector over a register mask of pairs,
+  with a term from the DFE's first tap and the FFE taps next to the main tap,
+  weighted by the decisions, that gives the loop its lock point while the FFE
+  adapts; a second-order loop with acquire and track gains, a frequency
+  limit, a modular phase with 16 fraction bits, a command slewed one code per
+  cycle, slips counted each way. The loop coasts while every counted pair
+  fails. The leader holds its programmed phase.
 - AFE gain loop on windowed peak magnitude, with rail steps after three
   windows of rail hits, and each code step compensated in the gain trim.
 - APB4 registers: configuration, status, adaptation and schedule, indirect read
@@ -90,7 +93,7 @@ the OpenROAD flow scripts in `$FLOW_HOME` with the ihp-sg13g2 platform.
 | `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its test |
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
-runs `make lint elab test mutants_unit` (the mutants caught by a unit
+runs `make lint elab formal test mutants_unit` (the mutants caught by a unit
 testbench).
 
 ## Measured results
