@@ -106,16 +106,11 @@ module bgt_cancel_lms
         if (FIRST >= TAPS) begin : g_idle
           assign lms_slot_clamp[lane][SLOT] = 1'b0;
         end else begin : g_slot
-          stored_coef_t              slot_coef;
-          pam_code_t                 slot_code;
-          delta_t                    slot_delta;
-          stored_coef_t              slot_sum;
-          logic signed  [UPDATE_W:0] slot_above;
-          logic signed  [UPDATE_W:0] slot_below;
-          logic                      slot_high;
-          logic                      slot_low;
-          stored_coef_t              slot_result;
-          logic                      slot_clamp;
+          stored_coef_t                slot_coef;
+          pam_code_t                   slot_code;
+          logic signed  [UPDATE_W-1:0] slot_sum;
+          stored_coef_t                slot_result;
+          logic                        slot_clamp;
 
           // Take the tap of this cycle
           if (SECOND < TAPS) begin : g_pair
@@ -131,27 +126,20 @@ module bgt_cancel_lms
           end
 
           // Add the step and clamp
-          // Each limit is taken off the tap before the step arrives, so the range tests run beside
-          // the sum instead of after it.
-          assign slot_delta = select_delta(slot_code, pair_lms_delta[lane]);
-          assign slot_sum = slot_coef + CANCEL_COEF_W'(slot_delta);
-          assign slot_above = ((UPDATE_W + 1)'(slot_coef) - (UPDATE_W + 1)'(UPDATE_MAX + 1))
-              + (UPDATE_W + 1)'(slot_delta);
-          assign slot_below = ((UPDATE_W + 1)'(slot_coef) - (UPDATE_W + 1)'(UPDATE_MIN))
-              + (UPDATE_W + 1)'(slot_delta);
-          assign slot_high = !slot_above[UPDATE_W];
-          assign slot_low = slot_below[UPDATE_W];
-          assign slot_clamp = slot_high || slot_low;
+          assign slot_sum = UPDATE_W'(slot_coef) + UPDATE_W'(select_delta(
+              slot_code, pair_lms_delta[lane]
+          ));
 
-          always_comb begin
-            if (slot_high) begin
-              slot_result = CANCEL_COEF_W'(UPDATE_MAX);
-            end else if (slot_low) begin
-              slot_result = CANCEL_COEF_W'(UPDATE_MIN);
-            end else begin
-              slot_result = slot_sum;
-            end
-          end
+          bgt_coef_clamp #(
+              .VALUE_W(UPDATE_W),
+              .COEF_W (CANCEL_COEF_W),
+              .LOW    (UPDATE_MIN),
+              .HIGH   (UPDATE_MAX)
+          ) u_clamp (
+              .sum_clamp_value(slot_sum),
+              .clamp_sum_coef (slot_result),
+              .clamp_sum_hit  (slot_clamp)
+          );
 
           // Count the clamp even when a same-cycle load discards the update
           assign lms_slot_clamp[lane][SLOT] = reg_lms_enable && slot_clamp;
