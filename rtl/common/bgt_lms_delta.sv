@@ -25,8 +25,6 @@ module bgt_lms_delta
     logic                       double_up;
     logic signed [ DELTA_W-1:0] single_delta;
     logic signed [ DELTA_W-1:0] double_delta;
-    logic signed [ DELTA_W-1:0] single_negative;
-    logic signed [ DELTA_W-1:0] double_negative;
 
     bgt_round_even #(
         .VALUE_W(ERR_W),
@@ -51,17 +49,9 @@ module bgt_lms_delta
     assign single_delta = DELTA_W'((single_twice + SINGLE_W'($signed({1'b0, single_up}))) >>> 1);
     assign double_delta = DELTA_W'((double_twice + DOUBLE_W'($signed({1'b0, double_up}))) >>> 1);
 
-    // Form the negative steps beside the positive ones
-    // -((t + up) >>> 1) equals (~t + 2 - up) >>> 1, and 2 - up is the two-bit word {!up, up}. This
-    // keeps a negation off the end of the rounding adder.
-    assign single_negative = DELTA_W'(((DELTA_W + 1)'(~single_twice)
-        + (DELTA_W + 1)'({!single_up, single_up})) >>> 1);
-    assign double_negative = DELTA_W'(((DELTA_W + 1)'(~double_twice)
-        + (DELTA_W + 1)'({!double_up, double_up})) >>> 1);
-
     // List the steps of codes -2, -1, +1 and +2
-    assign lms_tap_delta[lane][0] = double_negative;
-    assign lms_tap_delta[lane][1] = single_negative;
+    assign lms_tap_delta[lane][0] = -double_delta;
+    assign lms_tap_delta[lane][1] = -single_delta;
     assign lms_tap_delta[lane][2] = single_delta;
     assign lms_tap_delta[lane][3] = double_delta;
   end
