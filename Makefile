@@ -8,7 +8,7 @@ BUILD_ABS := $(abspath $(BUILD_DIR))
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
-STA ?= sta
+OPENROAD ?= openroad
 
 LINT_WAIVERS := rtl/bgt_lint.vlt
 COMMON_LIST := rtl/common/bgt_common.f
@@ -54,6 +54,7 @@ SYN_JOBS ?= 6
 syn_netlist = $(SYN_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
 SYN_NETLISTS = $(foreach block,$(SYN_BLOCKS),$(call syn_netlist,$(block)))
 SYN_SLOW_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SYN_LEFS = $(addprefix $(FLOW_HOME)/platforms/ihp-sg13g2/lef/,sg13g2_tech.lef sg13g2_stdcell.lef)
 
 .PHONY: all lint elab test formal mutants mutants_unit synth clean
 
@@ -149,14 +150,15 @@ mutants_unit:
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: no flow Makefile in $(FLOW_HOME)"; exit 1; }
-	@command -v $(STA) > /dev/null || { echo "synth: $(STA) not on PATH"; exit 1; }
+	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not on PATH"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	@echo "synth: mapping $(SYN_BLOCKS) in $(SYN_WORK), $(SYN_JOBS) at a time"
 	@$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix $(SYN_WORK)/,$(addsuffix .done,$(SYN_BLOCKS)))
 	@echo "synth: slow-corner timing of the joined netlists"
 	cd $(SYN_WORK) && BGT_NETLISTS="$(SYN_NETLISTS)" BGT_SDC=$(abspath syn/constraint.sdc) \
 	  BGT_LIBERTY=$(SYN_SLOW_LIB) BGT_TOP=$(TOP) BGT_TIMING_REPORT=$(SYN_WORK)/timing_slow.rpt \
-	  $(STA) -no_init -no_splash -exit $(abspath syn/bgt_timing.tcl)
+	  BGT_LEFS="$(SYN_LEFS)" BGT_MAX_FANOUT=16 \
+	  $(OPENROAD) -no_init -exit $(abspath syn/bgt_timing.tcl)
 
 # Map one synthesis block with the OpenROAD flow
 # The flow stops at the Yosys netlist, because its database step wants a

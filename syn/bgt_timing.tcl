@@ -3,15 +3,20 @@
 set netlists $::env(BGT_NETLISTS)
 set sdc $::env(BGT_SDC)
 set liberty $::env(BGT_LIBERTY)
+set lefs $::env(BGT_LEFS)
 set top $::env(BGT_TOP)
 set report_file $::env(BGT_TIMING_REPORT)
+set max_fanout $::env(BGT_MAX_FANOUT)
 
 # Load the netlist and constraints
-foreach input_file [concat $netlists [list $sdc $liberty]] {
+foreach input_file [concat $netlists $lefs [list $sdc $liberty]] {
   if {![file exists $input_file]} {
     puts "timing: missing $input_file"
     exit 1
   }
+}
+foreach lef $lefs {
+  read_lef $lef
 }
 read_liberty $liberty
 foreach netlist $netlists {
@@ -43,7 +48,20 @@ set cell_count [llength $cells]
 set flop_count [llength [all_registers -cells]]
 puts "timing: $cell_count cells, $flop_count of them registers"
 
-# Report the worst setup path
+# Report the worst setup path of the netlists as mapped
+set worst [worst_slack -max]
+puts [format "timing: worst setup slack %.3f ns at the slow corner, nets unbuffered" $worst]
+
+# Buffer the high-fanout nets
+# Each block is mapped alone, so a net that leaves a block (the slicer error
+# reaches several hundred pins in other blocks) stays one unbuffered net until
+# placement. The resizer buffers nets above the fanout limit without
+# placement, as the floorplan step of the flow would, and the figures below
+# are taken after it.
+set_max_fanout $max_fanout [current_design]
+repair_design
+set buffer_count [expr {[llength [get_cells -hierarchical -filter is_hierarchical==0 *]] - $cell_count}]
+puts "timing: $buffer_count buffers added on nets above a fanout of $max_fanout"
 set worst [worst_slack -max]
 puts [format "timing: worst setup slack %.3f ns at the slow corner" $worst]
 report_tns -digits 3
