@@ -318,8 +318,9 @@ test plan (``doc/test_plan.rst``).
        it with, so ``D`` is ``-TARGET`` when every decision is 0. Step 3
        coasts, and TRACK is forced to COAST while every counted timing pair
        fails.
-     - Model smoke cases of the failing-pair group; sequencer checker
-       (``a_timing_mode``); ``partner_silent``.
+     - Model smoke cases of the failing-pair group and timing unit testbench
+       (``tap_weights``); sequencer checker (``a_timing_mode``). No
+       top-level test runs a follower whose partner goes silent in DATA yet.
    * - 37
      - The new term had no format, and the unit table did not route ``d[1]``.
      - low
@@ -356,7 +357,8 @@ test plan (``doc/test_plan.rst``).
      - COAST is forced only while every counted timing pair fails. A follower
        whose timing has lost every pair in TRAINING recovers only through
        IDLE, which the specification states.
-     - ``startup_follower_0m``.
+     - Model smoke cases of the failing-pair group; ``startup_follower_50m``.
+       ``startup_follower_0m`` still fails for another reason (known issues).
    * - 42
      - Where the leader's fixed phase puts two nearly equal samples at a
        pair's pulse peak, the FFE adapting in step 12 on decisions that did

@@ -11,9 +11,10 @@ AFE gain loop. The block ends at PAM5 soft symbols and decisions.
 
 Every unit is built at full size and wired at the top level, and every output
 and register is checked cycle by cycle against the fixed-point reference model.
-The leader reaches Loc_rcvr_status OK at 0 m within the start-up target. The
-follower does not yet start up, and the leader does not at 50 and 100 m (see
-[Known issues](#known-issues)).
+The leader reaches Loc_rcvr_status OK at 0 m and 50 m, and the loop-timed
+follower at 50 m and at 0 m near full scale, within the start-up target. The
+follower at 0 m with the nominal level and at 100 m, and the leader at 100 m,
+do not yet start up (see [Known issues](#known-issues)).
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -117,20 +118,38 @@ The figures come from one `make test` run of the current design (seeds of
 | Slicer SNR after software-driven adaptation at 100 m, against the MMSE figure | within 0.5 dB | 0.22 to 0.35 dB lower | `make test` (`adapt_all_100m`) |
 | Slicer SNR after software-driven adaptation at 0 m, against the MMSE figure | within 0.5 dB | 0.44 to 0.60 dB lower (missed, see known issues) | `make test` (`adapt_all_0m`) |
 | PAM5 SER at 100 m, noise set for a floating-point SER of 1e-4 to 1e-3 | within 1.5 times the model | 147 errors in 320,000 decisions (4.59e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 1.11, short run | `make test` (`ser_100m`) |
-| Loc_rcvr_status OK after training start, leader at 0 m | at most 300,000 symbols | 137,772 symbols | `make test` (`startup_leader_0m`) |
+| Loc_rcvr_status OK after training start, leader at 0 m | at most 300,000 symbols | 73,108 symbols | `make test` (`startup_leader_0m`) |
+| The same, leader at 50 m | at most 300,000 symbols | 122,466 symbols (pair 0 still converging, 6 decision errors in 16,000 symbols of DATA, listed) | `make test` (`startup_leader_50m`) |
+| The same, leader at 0 m near full scale, with the gain trim starting at half, and after a replug | at most 300,000 symbols | 74,532, 73,158 and 70,596 symbols | `make test` (`full_scale_startup_leader`, `startup_half_gain`, `replug_retrain`) |
+| The same, loop-timed follower at 50 m, partner at -150 ppm, measured at the second OK | at most 300,000 symbols | 49,196 symbols, then 16,000 symbols of DATA with no decision error, 1 forward and 9 backward wraps absorbed | `make test` (`startup_follower_50m`) |
+| The same, follower at 0 m near full scale, partner at +150 ppm | at most 300,000 symbols | 47,332 symbols, 30.2 to 35.8 dB in DATA, 16 forward and 9 backward wraps | `make test` (`full_scale_startup_follower`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
 
-The 10**6-symbol SER run, the leader and follower start-up at every length,
-and the steady-state SNR against the double-precision LMS model of the same
-architecture are not met or not measured yet (see known issues).
+The 10**6-symbol SER run, the start-up of the follower at 0 m (nominal level)
+and 100 m and of the leader at 100 m, and the steady-state SNR against the
+double-precision LMS model of the same architecture are not met or not
+measured yet (see known issues).
 
-The last complete `make synth` result is for the design before the LMS engines
-(1,653,478 cells, 43,808 flops, 19.4 mm², worst setup slack +2.98 ns at the
-slow corner, in the DFE decision loop). A run on the design with every LMS
-engine did not finish in time for this release, and the complete design with
-the start-up units has not been synthesized. The new units alone, before
-placement at the slow corner: timing loop +0.81 ns, sequencer +1.53 ns, gain
-loop +4.87 ns of setup slack.
+`make formal` proves eight properties by k-induction (deskew mapping and
+order, the phase command's slew and slip count, the event counter, the APB
+slave rules, the DFE tap range and the DFE lookahead against a serial DFE at
+five taps) in about 50 seconds. The test plan lists them with their sizes.
+
+`make synth` maps the design as six blocks in parallel (the top level, the
+pair wrapper, and the echo canceller, NEXT canceller, FFE and DFE of one
+pair, which all four pairs share), joins their netlists and times the whole
+design at the slow corner before placement. Its first run on the complete
+design, with the blocks mapped against the typical library, gave 2,091,413
+cells (46,209 flops) and a worst setup slack of -5.20 ns. The failing paths
+all start at the registered slicer error or the timing loop's inputs and end
+in the same cycle: sequencer averages -5.20 ns, FFE update -4.63 ns, timing
+loop -3.18 ns, DFE update -1.65 ns, echo and NEXT updates -0.08 and -0.05 ns.
+About 8 ns of each is one unbuffered net, because the slicer error drives
+several hundred pins in other blocks and the block netlists leave nets across
+blocks unbuffered; buffering the nets above a fanout of 16 with the resizer
+moved the worst slack of that netlist to -3.18 ns. The second run (blocks
+mapped against the slow library, the DFE update restructured, the new timing
+detector, nets buffered as above) is given in the known issues.
 
 ## Repository
 
@@ -150,19 +169,23 @@ loop +4.87 ns of setup slack.
 
 | Issue | Reason |
 |---|---|
-| The follower never qualifies in SILENT: its timing loop does not lock, the phase command keeps moving and the slicer SNR stays at 10 to 12 dB (`startup_follower_*`, `full_scale_startup_follower`, `phase_wraps`, `data_transition`, `follower_reset`, `role_change` fail and are listed in `dv/tests/known_failures.txt`) | the Mueller-Muller detector works on the FFE output with TARGET 0, but the adapting FFE precursor taps keep the first precursor near zero while the DFE carries the first postcursor, so the detector keeps the sign of the first postcursor, the frequency winds up past the one-code-per-cycle slew and the loop has no lock point. A double-precision study of the loop in NumPy (outside the repository, one pair's response on all four pairs, SILENT only) reproduced the runaway from 2 of 4 starting phases at 0 m and from every start at 100 m; a TARGET that follows the mean of the DFE's first taps locked from every start (39.4 to 39.9 dB at 0 m, 32.0 dB at 100 m). That change is not built |
-| The leader does not reach Loc_rcvr_status OK at 50 and 100 m, and at 0 m pair 0 still makes decision errors in DATA (`startup_leader_*`, `startup_snr_*` listed) | at the leader's fixed sampling phase pair 0 (and pair 2 at 100 m) cannot be equalized with the FFE main tap fixed at tap 4 and 1.0, and stays near 6 to 8 dB. The double-precision LMS model of the same architecture shows the same, so it is a property of the architecture, not of the fixed-point design. A main-tap position per pair, or a phase search by the leader, would remove it |
-| At 0 m the leader also stays NOT_OK with the echo and NEXT 12 dB lower or with the gain trim starting at half of GAIN_INIT (`full_scale_startup_leader`, `startup_half_gain` listed) | pair 0 stays near 6 dB as at 50 m. The double-precision LMS model shows the same in both cases, and reaches OK only from the reset starting gain with the nominal echo, so the leader at 0 m escapes the pair 0 limit only from some starting conditions |
-| The steady-state SNR target against the double-precision model of the same architecture is not met in CI (`adapt_lms_*` listed) | the LMS model does not settle within the 32,768 DATA cycles that CI generates; one run at 0 m against a settled 65,536-cycle model file put the block within -0.45 to +0.16 dB of it. At 50 and 100 m the model itself ends 0.8 to 2.4 dB below the MMSE figure with the reset schedule |
+| The follower at 0 m with the nominal signal level qualifies in SILENT but not again in TRAINING: after the blind echo steps the pairs stay between 8 and 16 dB in step 7 (`startup_follower_0m`, and `phase_wraps`, `data_transition`, `follower_reset`, which start the same way, are listed in `dv/tests/known_failures.txt`) | not found yet. The same follower near full scale and at 50 m passes, and the double-precision LMS model with idealized timing reaches OK at 0 m, so the fault lies in the interplay of the timing loop with the equalizer's acquisition in TRAINING |
+| The follower at 100 m stays in SILENT: pair 1 stays near 12 dB and pair 2 near 18 dB with the loop locked (`startup_follower_100m` listed) | the loop picks one phase for all four pairs, and a pair whose pulse then has two nearly equal samples at its peak starts with a closed eye, as for the leader below |
+| The leader does not reach OK at 100 m, and at 50 m pair 0 still makes decision errors shortly after OK (`startup_leader_50m`, `startup_leader_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at the leader's fixed phase two nearly equal samples at pair 0's pulse peak close the eye at the start of acquisition, and an FFE adapting on such decisions falls into a state of least output power. Holding the FFE in step 12 fixed 0 m and 50 m in the double-precision model and at the top level; 100 m is still stuck in the model too. A main-tap position per pair does not help, because the starting delay moves with it |
+| After a leader start-up at 0 m pairs 1 to 3 end 0.6 to 1.2 dB below the LMS model (`startup_snr_0m` listed) | the model file of `make test` is a follower run with idealized timing, so the test does not compare the same schedule |
+| The steady-state SNR target against the double-precision model of the same architecture is not met in CI (`adapt_lms_*` listed) | the LMS model does not settle within the 32,768 DATA cycles that CI generates, and its settling check (drift below 0.1 dB between the last two eighths) is at the window-to-window noise of a settled pair; one run at 0 m against a settled 65,536-cycle model file put the block within -0.45 to +0.16 dB of it |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level |
+| Timing closure is not reached: second `make synth` run SYNTH_RUN2 | SYNTH_REASON |
+| A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop and no TRAINING step acquires; the specification states it, and PHY control's own link timer takes the port to IDLE |
+| A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | stated in the specification; TARGET is 0 at reset |
+| The restructured sequencer average (both symbols folded into one sum, +1.9 ns in unit synthesis) is not in the design | its equivalence proof with the current version did not finish (ABC and bitwuzla timed out on the squares), and an unproven change is not taken |
+| The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
 | The 10**6-symbol SER run under `make -C dv long` and the long start-up runs were not run | time; the short SER run in `make test` passes |
-| The start-up, convergence and SER targets for the follower and at 50 and 100 m are not met | see the first two rows |
-| The complete design, with the LMS engines and the start-up units, is not synthesized yet, so its cell count and worst path are unknown | a hierarchical run on the design with the LMS engines ran for over two and a half hours on a loaded machine without finishing; the new units were synthesized alone (see Measured results) |
-| `make pnr` and coverage targets are not built | they follow once the start-up works |
-| 25 of the 30 mutants in `dv/mutants/mutants.tsv` need a full testbench build each, so only the 5 caught by the timing unit testbench run in CI (`make mutants_unit`); `make mutants` runs them all but was not run in full | a testbench build takes 10 to 25 minutes |
+| `make pnr` and the coverage target are not built | the timing closure and the start-up at every length come first |
+| MUTANTS_ROW | MUTANTS_REASON |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
-| Synthesized area is large (19.4 mm² before the LMS engines) | no area target is set; the canceller taps now share their symbol-select terms and need no rounding adder, which removed about 10 % of the echo canceller's cells in unit synthesis |
-| The reset values of the gain-loop band and the status thresholds are first estimates | they are registers; they have been checked only on the leader at 0 m and in the double-precision model |
+| Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
+| The reset values of the gain-loop band and the status thresholds are first estimates | they are registers; they have been checked on the leader at 0 and 50 m, the follower at 50 m and in the double-precision model |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
