@@ -80,8 +80,9 @@ ports, the AFE contract and the registers.
 ## Getting started
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
-and SciPy, SymbiYosys with yices and bitwuzla for the proofs, and for synthesis
-the OpenROAD flow scripts in `$FLOW_HOME` with the ihp-sg13g2 platform.
+and SciPy, SymbiYosys with yices and bitwuzla for the proofs, ccache for
+`make mutants`, and for synthesis the OpenROAD flow scripts in `$FLOW_HOME`
+with the ihp-sg13g2 platform.
 
 | Command | What it does |
 |---|---|
@@ -176,14 +177,14 @@ detector, nets buffered as above) is given in the known issues.
 | The steady-state SNR target against the double-precision model of the same architecture is not met in CI (`adapt_lms_*` listed) | the LMS model does not settle within the 32,768 DATA cycles that CI generates, and its settling check (drift below 0.1 dB between the last two eighths) is at the window-to-window noise of a settled pair; one run at 0 m against a settled 65,536-cycle model file put the block within -0.45 to +0.16 dB of it |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level |
-| Timing closure is not reached: second `make synth` run SYNTH_RUN2 | SYNTH_REASON |
+| Timing closure at 62.5 MHz is not reached. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -5.22 ns with the nets unbuffered, and BUFFERED_FIGURE after the nets above a fanout of 16 are buffered | the remaining paths compute an LMS update or an average in the cycle in which the error is registered, as the specification's update timing requires: sequencer averages -5.22 ns (a square and two chained averages), FFE update -4.46 ns, timing loop -0.93 ns, DFE update -0.34 ns, echo and NEXT updates -0.10 ns (unbuffered figures). Closing them needs the error registered once more before the updates, a change of the stated update timing for every unit, or the restructured average below. This is the second attempt at the clock, so the miss is listed here |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop and no TRAINING step acquires; the specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | stated in the specification; TARGET is 0 at reset |
 | The restructured sequencer average (both symbols folded into one sum, +1.9 ns in unit synthesis) is not in the design | its equivalence proof with the current version did not finish (ABC and bitwuzla timed out on the squares), and an unproven change is not taken |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
 | The 10**6-symbol SER run under `make -C dv long` and the long start-up runs were not run | time; the short SER run in `make test` passes |
 | `make pnr` and the coverage target are not built | the timing closure and the start-up at every length come first |
-| MUTANTS_ROW | MUTANTS_REASON |
+| Only the 5 mutants caught by the timing unit testbench run in CI (`make mutants_unit`, 5 of 5 killed); the 25 top-level rows run under `make mutants`, one testbench build each through ccache (1.5 to 3 minutes with a warm cache, about 16 minutes cold) | a full run of the 25 rows was still in progress at this release, so its outcome is not recorded here |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
