@@ -148,9 +148,12 @@ loop -3.18 ns, DFE update -1.65 ns, echo and NEXT updates -0.08 and -0.05 ns.
 About 8 ns of each is one unbuffered net, because the slicer error drives
 several hundred pins in other blocks and the block netlists leave nets across
 blocks unbuffered; buffering the nets above a fanout of 16 with the resizer
-moved the worst slack of that netlist to -3.18 ns. The second run (blocks
-mapped against the slow library, the DFE update restructured, the new timing
-detector, nets buffered as above) is given in the known issues.
+moved the worst slack of that netlist to -3.18 ns. The second run maps the
+blocks against the slow library, has the DFE update restructured and the new
+timing detector, and buffers the nets above a fanout of 16 before timing:
+2,119,227 cells (46,240 flops), worst setup slack -1.29 ns in the timing
+loop and -0.28 ns in the FFE's gain trim, every other unit positive (see the
+known issues).
 
 ## Repository
 
@@ -177,7 +180,7 @@ detector, nets buffered as above) is given in the known issues.
 | The steady-state SNR target against the double-precision model of the same architecture is not met in CI (`adapt_lms_*` listed) | the LMS model does not settle within the 32,768 DATA cycles that CI generates, and its settling check (drift below 0.1 dB between the last two eighths) is at the window-to-window noise of a settled pair; one run at 0 m against a settled 65,536-cycle model file put the block within -0.45 to +0.16 dB of it |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level |
-| Timing closure at 62.5 MHz is not reached. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -5.22 ns with the nets unbuffered, and BUFFERED_FIGURE after the nets above a fanout of 16 are buffered | the remaining paths compute an LMS update or an average in the cycle in which the error is registered, as the specification's update timing requires: sequencer averages -5.22 ns (a square and two chained averages), FFE update -4.46 ns, timing loop -0.93 ns, DFE update -0.34 ns, echo and NEXT updates -0.10 ns (unbuffered figures). Closing them needs the error registered once more before the updates, a change of the stated update timing for every unit, or the restructured average below. This is the second attempt at the clock, so the miss is listed here |
+| Timing closure at 62.5 MHz is not reached before placement. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -1.29 ns at the slow corner (total -39.8 ns) after 14,497 buffers on the nets above a fanout of 16, and -5.22 ns with the nets unbuffered | two paths still fail after buffering: the timing loop's frequency update, -1.29 ns from a registered decision through the detector tree, the scale, the rounding of the integral step and the clamped frequency adder, and the FFE's gain-trim update, -0.28 ns from the stored gain trim back to itself. Every other unit meets 16 ns (sequencer +0.68 ns, DFE +2.36 ns, echo +5.55 ns, NEXT +5.67 ns). Both paths are updates that the specification computes in one cycle, so closing them needs a stated extra cycle of latency in the loop, or a restructured adder; this is the second attempt at the clock, so the miss is listed here |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop and no TRAINING step acquires; the specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | stated in the specification; TARGET is 0 at reset |
 | The restructured sequencer average (both symbols folded into one sum, +1.9 ns in unit synthesis) is not in the design | its equivalence proof with the current version did not finish (ABC and bitwuzla timed out on the squares), and an unproven change is not taken |
