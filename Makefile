@@ -133,12 +133,15 @@ test:
 
 # Mutants: every row, or the rows caught by a unit testbench
 MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS ?=
+MUTANT_RUN := python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) --build-dir $(BUILD_ABS)/mutants
 
 mutants:
-	@python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE)
+	@command -v ccache > /dev/null || { echo "mutants: ccache not on PATH"; echo "0 passed, 1 failed"; exit 1; }
+	@$(MUTANT_RUN) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 mutants_unit:
-	@python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) --unit-only
+	@$(MUTANT_RUN) --unit-only
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }

@@ -178,9 +178,9 @@ def prove_equivalent(row, copy, build, timeout):
     if status is None:
         return "timeout"
     text = open(log_path).read()
-    if "ERROR" in text and "Successfully proved" not in text:
-        return "not proven" if os.path.isdir(os.path.join(build, "eqy", "partitions")) else "no build"
-    return "equivalent" if status == 0 and "Successfully proved" in text else "not proven"
+    if "read_gold: finished (returncode=0)" not in text or "read_gate: finished (returncode=0)" not in text:
+        return "no build"
+    return "equivalent" if status == 0 and "DONE (PASS, rc=0)" in text else "not proven"
 
 
 def seed_of(copy, name):
@@ -282,18 +282,25 @@ def build_top(bench, label, log_path):
 def run(args):
     rows = read_table(args.table)
     if args.ids:
-        wanted = {int(item) for item in args.ids.split(",")}
-        rows = [row for row in rows if int(row["id"]) in wanted]
+        # Keep the order of the list, so that cheap rows can go first
+        by_id = {int(row["id"]): row for row in rows}
+        rows = [by_id[int(item)] for item in args.ids.split(",") if int(item) in by_id]
     if args.unit_only:
-        rows = [row for row in rows if not row["test"].startswith("top:")]
+        rows = [row for row in rows if row["test"].startswith("unit:")]
     root = os.path.abspath(args.build_dir)
     os.makedirs(root, exist_ok=True)
     print(f"mutants: running {len(rows)} rows of {args.table} in {root}", flush=True)
     results = {}
     times = {}
 
-    # Unit rows, each in its own copy
-    for row in [row for row in rows if not row["test"].startswith("top:")]:
+    # Waived rows carry their reason in the test column
+    for row in [row for row in rows if row["test"].startswith("waived:")]:
+        results[row["id"]], times[row["id"]] = "waived", "0 s"
+        print(f"mutant {row['id']} {row['file']}:{row['line']}: waived, {row['test'].split(':', 1)[1]}",
+              flush=True)
+
+    # Unit and eqy rows, each in its own copy
+    for row in [row for row in rows if row["test"].split(":", 1)[0] in ("unit", "eqy")]:
         build = os.path.join(root, row["id"])
         copy = os.path.join(build, "repo")
         shutil.rmtree(build, ignore_errors=True)
@@ -317,8 +324,9 @@ def run(args):
         for row in rows:
             table.write(f"{row['id']}\t{row['test']}\t{results[row['id']]}\t{times[row['id']]}\n")
     killed = sum(outcome in ("killed", "equivalent") for outcome in results.values())
-    other = len(results) - killed
-    print(f"mutants: {killed} killed or proven equivalent, {other} not")
+    waived = sum(outcome == "waived" for outcome in results.values())
+    other = len(results) - killed - waived
+    print(f"mutants: {killed} killed or proven equivalent, {waived} waived, {other} not")
     print(f"{killed} passed, {other} failed")
     return 0 if other == 0 else 1
 
