@@ -219,6 +219,10 @@ Register, reset and rule tests
    * - ``overload_burst``
      - a 64-symbol rail burst in DATA: hold-off, one overload counted, no
        update of the pair during the hold-off, no status drop
+   * - ``overload_coast``
+     - a follower under software control with a rail burst while the timing
+       loop acquires and another while it is held: the loop coasts only in
+       the first, and the phase of the held loop does not move
    * - ``partner_silent``
      - the partner going silent in DATA drops the status and counts a retrain
    * - ``drift_echo``, ``drift_next``, ``drift_ffe``, ``drift_dfe``,
@@ -249,7 +253,170 @@ Mutants
 drawn once with ``shuf`` across the units by ``dv/scripts/bgt_mutants.py``
 (half on control lines) and given a fault from a fixed operator list, with the
 test that should catch it named before any run. ``make mutants`` applies each
-to a copy of the tree and runs its test. A mutant that does not build, or whose
-line is gone, is not a kill. The rows whose test is a unit testbench run in a
-few minutes; each top-level row needs its own testbench build, so they are not
-in CI.
+row to a copy of the tree and runs its check, and ``make mutants_unit`` runs
+only the rows caught by a unit testbench. ``MUTANT_IDS`` (for example
+``MUTANT_IDS=4,6``) selects rows, in the order given.
+
+The table is committed before any run. A row leaves it only if it does not
+build or its line is gone, and later draws only add rows. The script looks for
+the old text at the recorded line, or else at the line of the file that holds
+it, nearest to the recorded number if there are several, and prints where it
+applied the fault. A build error or a wall-clock time-out is not a kill. A
+failure of the testbench's cycle watchdog is.
+
+.. list-table:: Test column of the mutant table
+   :header-rows: 1
+
+   * - Form
+     - Check
+   * - ``unit:NAME``
+     - the unit testbench in ``dv/unit/NAME``
+   * - ``top:NAME``
+     - the top-level test ``NAME`` with its seed from ``bgt_test_list.txt``
+   * - ``eqy:MODULE``
+     - an eqy proof that ``MODULE`` behaves the same with and without the
+       fault, so that no test can catch it
+
+Before the first top-level row, the script builds the unmodified tree and runs
+every top-level test named in the selected rows. A row whose test fails there
+is reported and not run. The top-level rows are then built one after another
+in one copy and object folder under ``BUILD_DIR/mutants``, through ccache and
+with Verilator's output groups turned off, so that every generated C++ file is
+an object of its own. You need ``ccache`` on the PATH for ``make mutants``.
+
+Build cost
+~~~~~~~~~~
+
+The figures below were measured with 2 build jobs on a shared, loaded machine.
+
+.. list-table:: Top-level testbench build times
+   :header-rows: 1
+
+   * - Build
+     - Time
+   * - Unmodified tree, empty cache, output groups off, ``-Os``
+     - 994 s
+   * - Unmodified tree, warm cache
+     - 87 s
+   * - Fault that leaves the model class header unchanged, warm cache
+     - 86 to 155 s (3 or 4 objects compiled)
+   * - Fault that changes the model class header (rows 23 and 26)
+     - 980 s (every object compiled)
+
+Verilation alone takes about 60 s of each build. When a fault changes which
+signals Verilator keeps, for example by making a register constant, the model
+class header changes, and every object includes that header, so the cache
+cannot help and the build costs as much as one from an empty cache.
+
+Results
+~~~~~~~
+
+Every top-level row below was built with ``-Os`` and a warm cache where the
+cache could help. Before each run, the named tests passed on the unmodified
+tree. Rows 5, 8, 13, 17 and 25 are caught by the timing unit testbench and run
+in CI with ``make mutants_unit``.
+
+.. list-table:: Top-level and eqy rows
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Check
+     - Outcome
+     - Build, test
+   * - 1
+     - ``bgt_top.sv``
+     - ``smoke``
+     - killed (``a_gain_step_gate``)
+     - 155 s, 0 s
+   * - 2
+     - ``bgt_regs_counter.sv``
+     - ``counter_timing``
+     - killed (``a_count_step``)
+     - 91 s, 0 s
+   * - 4
+     - ``bgt_apb_regs.sv``
+     - ``apb_rules``
+     - killed
+     - 97 s, 0 s
+   * - 6
+     - ``bgt_seq_status.sv``
+     - ``partner_silent``
+     - killed
+     - 88 s, 4 s
+   * - 7
+     - ``bgt_regs_config.sv``
+     - eqy at ``bgt_regs_config``
+     - equivalent, see below
+     - 50 s
+   * - 9
+     - ``bgt_agc.sv``
+     - ``counter_events``
+     - killed
+     - 86 s, 8 s
+   * - 10
+     - ``bgt_seq.sv``
+     - ``overload_coast``
+     - killed (phase port), see below
+     - 85 s, 1 s
+   * - 11
+     - ``bgt_seq.sv``
+     - ``freeze_restarts``
+     - killed
+     - 111 s, 1 s
+   * - 12
+     - ``bgt_regs_decode.sv``
+     - ``illegal_codes``
+     - killed
+     - 96 s, 2 s
+   * - 15
+     - ``bgt_seq_status.sv``
+     - ``maxwait``
+     - killed
+     - 91 s, 0 s
+   * - 21
+     - ``bgt_regs_coef_access.sv``
+     - ``coef_access``
+     - killed
+     - 95 s, 0 s
+   * - 22
+     - ``bgt_regs_config.sv``
+     - ``reg_map``
+     - killed
+     - 91 s, 2 s
+   * - 23
+     - ``bgt_seq.sv``
+     - ``freeze_restarts``
+     - killed
+     - 980 s, 1 s
+   * - 27
+     - ``bgt_seq_average.sv``
+     - none
+     - survived ``partner_silent``, waived, see below
+     - 73 s, 23 s
+   * - 30
+     - ``bgt_regs_config.sv``
+     - ``reg_map``
+     - killed
+     - 93 s, 1 s
+
+Rows 3, 14, 16, 18, 19, 20, 24, 26, 28 and 29 have not run. Each changes logic
+inside ``bgt_pair`` or the AGC, so each build compiles most of the model again
+(about 16 minutes with 2 jobs). Rows 3 and 26 were stopped part way through
+their builds.
+
+Row 7 survived ``reg_map``. It turns ``>`` into ``>=`` in the clamp of the FFE
+main-tap initial value, and a written value equal to ``FFE_COEF_MAX`` is then
+clamped to the same value, so the row cannot be caught. eqy proves
+``bgt_regs_config`` equivalent with and without it.
+
+Row 27 changes only the condition of an elaboration-time width check in
+``bgt_seq_average``, which is false with and without the fault. The Verilator
+model built with it was identical to the unmodified one (every object came
+from the cache). An eqy run at ``bgt_seq`` split the unit into 19,080
+partitions and was stopped before it finished, so the row is waived.
+
+Row 10 makes the follower's timing loop coast when it is held and not when it
+acquires, in a hold-off. It survived ``overload_burst``, which runs as the
+leader, and ``counter_events``. ``overload_coast`` was written for it and
+catches it with a phase port mismatch against the model.

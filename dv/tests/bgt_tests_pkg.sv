@@ -961,6 +961,7 @@ package bgt_tests_pkg;
       "freeze_restarts": test_freeze_restarts(env);
       "maxwait": test_maxwait(env);
       "overload_burst": test_overload_burst(env);
+      "overload_coast": test_overload_coast(env);
       "partner_silent": test_partner_silent(env);
       "drift_echo": test_drift(env, 0);
       "drift_next": test_drift(env, 1);

@@ -1369,6 +1369,55 @@
     env.expect_reg(ADDR_CNT_RETRAIN, 0);
   endtask
 
+  // Rail burst on one pair while the follower's timing loop acquires, then while it is held
+  task automatic test_overload_coast(bgt_tb_env env);
+    adc_override adc;
+    int unsigned phase_before;
+    int unsigned phase_after;
+    int unsigned frequency;
+    int pair;
+    adc = new(env);
+    fork
+      adc.run();
+    join_none
+    env.adc_mode = ADC_ZERO;
+    env.tx_mode = TX_PAM5;
+    env.ctl_role = 1'b0;
+    env.ctl_phase = int'(PHASE_IDLE);
+    env.reset_dut(6);
+    software_control(env, TIMING_MODE_ACQUIRE);
+    unity_gain(env);
+    adc.set_all(OVERRIDE_LEVELS);
+    env.ctl_phase = int'(PHASE_DATA);
+
+    // Drive the detector off zero so that acquiring and coasting differ
+    env.write_reg(ADDR_TIMING_TARGET, 32'h0000_8000);
+    env.cycles(400);
+    pair = env.rng.range(0, NUM_PAIRS - 1);
+
+    for (int stage = 0; stage < 2; stage++) begin
+      if (stage == 1) begin
+        software_control(env);
+        env.read_reg(ADDR_TIMING_FREQ, frequency);
+        env.note($sformatf("timing loop held with frequency 0x%08h", frequency));
+        env.check(frequency != 0, "frequency is zero, so a coasting loop would not move the phase");
+      end
+      env.read_reg(ADDR_TIMING_PHASE, phase_before);
+
+      // Burst of 32 cycles, then wait out the hold-off
+      adc.burst_left[pair] = 32;
+      env.note($sformatf("rail burst on pair %0d with the loop %s", pair,
+                         (stage == 0) ? "acquiring" : "held"));
+      env.cycles(32 + HOLDOFF_END + 8);
+      env.read_reg(ADDR_TIMING_PHASE, phase_after);
+      env.read_reg(ADDR_TIMING_FREQ, frequency);
+      env.note($sformatf("TIMING_PHASE 0x%06h before and 0x%06h after, TIMING_FREQ 0x%08h",
+                         phase_before, phase_after, frequency));
+      if (stage == 1) env.check(phase_after == phase_before, "the held loop moved its phase");
+    end
+    env.expect_reg(ADDR_CNT_OVERLOAD + 4 * pair, 2);
+  endtask
+
   // Partner silent in DATA at 0 m, with the schedule and the reset averages and holds
   task automatic test_partner_silent(bgt_tb_env env);
     int waited;

@@ -86,7 +86,7 @@ ihp-sg13g2 platform.
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis of the full design for IHP SG13G2 and timing at the slow corner |
 | `make -C dv long` | the top-level tests with long traffic and the full SER run |
-| `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its check (`MUTANT_IDS=4,6` selects rows), needs `ccache` |
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab test mutants_unit` (the mutants caught by a unit
@@ -155,7 +155,7 @@ loop +4.87 ns of setup slack.
 | The start-up, convergence and SER targets for the follower and at 50 and 100 m are not met | see the first two rows |
 | The complete design, with the LMS engines and the start-up units, is not synthesized yet, so its cell count and worst path are unknown | a hierarchical run on the design with the LMS engines ran for over two and a half hours on a loaded machine without finishing; the new units were synthesized alone (see Measured results) |
 | `make pnr`, coverage and formal targets are not built | they follow once the start-up works |
-| 25 of the 30 mutants in `dv/mutants/mutants.tsv` need a full testbench build each, so only the 5 caught by the timing unit testbench run in CI (`make mutants_unit`); `make mutants` runs them all but was not run in full | a testbench build takes 10 to 25 minutes |
+| Of the 25 mutants that need a top-level testbench build, 15 have run: 13 were killed (row 10 by the new test `overload_coast`), row 7 is proven equivalent with eqy and row 27 is waived. Rows 3, 14, 16, 18, 19, 20, 24, 26, 28 and 29 have not run, and CI still runs only the 5 rows of the timing unit testbench (`make mutants_unit`) | with ccache a mutant that leaves Verilator's model class header unchanged builds in about 1.5 minutes, but one that changes it, as rows 3, 23 and 26 did, costs a full build of about 16 minutes with 2 jobs, and CI already runs about 40 minutes |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (19.4 mm² before the LMS engines) | no area target is set; the canceller taps now share their symbol-select terms and need no rounding adder, which removed about 10 % of the echo canceller's cells in unit synthesis |
