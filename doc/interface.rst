@@ -266,7 +266,9 @@ state except the two cases in `Wait states`_.
      - [4:0] MASK: bit 0 echo, 1 NEXT, 2 FFE, 3 DFE, 4 gain trim;
        [5] AGC: gain loop on; [6] AGC_DOWN_ONLY;
        [8] RESIDUAL: echo and NEXT adapt from the residual instead of the
-       slicer error; [10:9] TIMING_MODE: 0 HOLD, 1 ACQUIRE, 2 TRACK, 3 COAST;
+       slicer error; [10:9] TIMING_MODE: 0 HOLD, 1 ACQUIRE, 2 TRACK, 3 COAST
+       (forced to COAST on an overload hold-off, or while every counted timing
+       pair fails, as the specification states);
        [31] SOFTWARE: these fields and ADAPT_STEP replace the schedule's
    * - 0x074
      - ADAPT_STEP
@@ -390,7 +392,7 @@ state except the two cases in `Wait states`_.
      - TIMING_FREQ
      - RO
      - 0x0000_0000
-     - [31:0] ``I``, sign-extended
+     - [31:0] ``I`` (``2**-24`` code per cycle)
    * - 0x114
      - TIMING_LIMIT
      - RW
@@ -503,7 +505,7 @@ reset schedule:
      - 0x0000_241C
      - 0x0094_9C00
    * - 3
-     - 0x0008_0C60
+     - 0x0008_0E60
      - 0x0000_0000
    * - 4
      - 0x0008_0F03
@@ -530,7 +532,7 @@ reset schedule:
      - 0x0008_0163
      - 0x0000_0108
    * - 12
-     - 0x0020_011F
+     - 0x0020_011B
      - 0x0084_1508
    * - 13
      - 0x0020_001F

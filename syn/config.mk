@@ -14,6 +14,7 @@ export DESIGN_NAME = $(BGT_BLOCK)
 export DESIGN_NICKNAME = $(BGT_BLOCK)
 export PLATFORM = ihp-sg13g2
 export SYNTH_BLACKBOXES = $(bgt_blackboxes_$(BGT_BLOCK))
+export SYNTH_CANONICALIZE_TCL = $(BGT_ROOT)/syn/bgt_canonicalize.tcl
 
 # Expand the top file list
 # slang resolves the nested -F lists and prints every source relative to the
@@ -44,6 +45,12 @@ export SYNTH_ARGS = -noabc
 # ABC on the flat netlist ran for over an hour without finishing, while one
 # instance of the largest canceller filter maps in a few minutes.
 export SYNTH_HIERARCHICAL = 1
+
+# Map against the slow corner
+# The platform maps against the typical library by default, so ABC sized
+# paths that meet 16 ns there and miss it at the slow corner, where setup is
+# signed off.
+export LIB_FILES = $(SLOW_LIB_FILES)
 
 # Corners
 # Time at the slow corner (1.08 V, 125 C) for setup and at the fast corner

@@ -40,6 +40,7 @@ localparam int ADDR_TIMING_TARGET = 'h104;
 localparam int ADDR_TIMING_SCALE = 'h108;
 localparam int ADDR_TIMING_PHASE = 'h10C;
 localparam int ADDR_TIMING_FREQ = 'h110;
+localparam int ADDR_TIMING_LIMIT = 'h114;
 localparam int ADDR_AGC_CTRL = 'h120;
 localparam int ADDR_AGC_BAND = 'h124;
 localparam int ADDR_SCHED_START = 'h140;
@@ -65,7 +66,7 @@ localparam int unsigned STEP_CTRL_RESET[SCHED_STEPS] = '{
     'h0010_0020,
     'h0020_021C,
     'h0000_241C,
-    'h0008_0C60,
+    'h0008_0E60,
     'h0008_0F03,
     'h0008_0F03,
     'h0020_0C1F,
@@ -74,7 +75,7 @@ localparam int unsigned STEP_CTRL_RESET[SCHED_STEPS] = '{
     'h0020_0103,
     'h0010_1103,
     'h0008_0163,
-    'h0020_011F,
+    'h0020_011B,
     'h0020_001F,
     'h0000_201F,
     'h0000_241F
@@ -149,6 +150,7 @@ function automatic int unsigned register_mask(int offset);
     ADDR_TIMING_GAIN:       return 'h000F_FFFF;
     ADDR_TIMING_TARGET:     return 'hFFFF_FFFF;
     ADDR_TIMING_SCALE:      return 'h0000_1F1F;
+    ADDR_TIMING_LIMIT:      return 'h007F_FFFF;
     ADDR_AGC_CTRL:          return 'h0000_FF0F;
     ADDR_AGC_BAND:          return 'h03FF_03FF;
     ADDR_SCHED_START:       return 'h0FFF_0FFF;
@@ -179,6 +181,7 @@ function automatic int unsigned register_reset(int offset);
     ADDR_GAIN_INIT:         return 'h0003_0000;
     ADDR_TIMING_GAIN:       return 'h0005_9CA4;
     ADDR_TIMING_SCALE:      return 'h0000_1010;
+    ADDR_TIMING_LIMIT:      return 'h0000_1000;
     ADDR_AGC_CTRL:          return 'h0000_1008;
     ADDR_AGC_BAND:          return 'h0140_00A0;
     ADDR_SCHED_START:       return 'h0F8F_0F30;

@@ -44,6 +44,7 @@ package bgt_tb_pkg;
   localparam int REG_TIMING_SCALE = 'h108;
   localparam int REG_TIMING_PHASE = 'h10C;
   localparam int REG_TIMING_FREQ = 'h110;
+  localparam int REG_TIMING_LIMIT = 'h114;
   localparam int REG_AGC_CTRL = 'h120;
   localparam int REG_AGC_BAND = 'h124;
   localparam int REG_SCHED_START = 'h140;
@@ -85,7 +86,7 @@ package bgt_tb_pkg;
       32'h0010_0020,
       32'h0020_021C,
       32'h0000_241C,
-      32'h0008_0C60,
+      32'h0008_0E60,
       32'h0008_0F03,
       32'h0008_0F03,
       32'h0020_0C1F,
@@ -94,7 +95,7 @@ package bgt_tb_pkg;
       32'h0020_0103,
       32'h0010_1103,
       32'h0008_0163,
-      32'h0020_011F,
+      32'h0020_011B,
       32'h0020_001F,
       32'h0000_201F,
       32'h0000_241F
