@@ -92,7 +92,7 @@ with the ihp-sg13g2 platform.
 | `make formal` | SymbiYosys proofs of the deskew, phase command, event counter, APB slave and DFE lookahead |
 | `make synth` | synthesis of the full design for IHP SG13G2 and timing at the slow corner |
 | `make -C dv long` | the top-level tests with long traffic and the full SER run |
-| `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its check (`MUTANT_IDS=4,6` selects rows) |
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab formal test mutants_unit` (the mutants caught by a unit
@@ -187,7 +187,7 @@ known issues).
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
 | The 10**6-symbol SER run under `make -C dv long` and the long start-up runs were not run | time; the short SER run in `make test` passes |
 | `make pnr` and the coverage target are not built | the timing closure and the start-up at every length come first |
-| Only the 5 mutants caught by the timing unit testbench run in CI (`make mutants_unit`, 5 of 5 killed); the 25 top-level rows run under `make mutants`, one testbench build each through ccache (1.5 to 3 minutes with a warm cache, about 16 minutes cold) | a full run of the 25 rows was still in progress at this release, so its outcome is not recorded here |
+| Of the 25 mutants that need a top-level testbench build, 15 have run on the design before the timing-loop change and have not run again since: 13 were killed (row 10 by the new test `overload_coast`), row 7 is proven equivalent with eqy and row 27 is waived. Rows 3, 14, 16, 18, 19, 20, 24, 26, 28 and 29 have not run, and CI still runs only the 5 rows of the timing unit testbench (`make mutants_unit`) | with ccache a mutant that leaves Verilator's model class header unchanged builds in about 1.5 minutes, but one that changes it, as rows 3, 23 and 26 did, costs a full build of about 16 minutes with 2 jobs, and CI already runs about 40 minutes |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
