@@ -555,8 +555,6 @@
   task automatic test_full_scale_startup(bgt_tb_env env, bit leader);
     string  label;
     longint ok;
-    longint first_ok;
-    longint drop;
     label = $sformatf("%s 0m near full scale", role_name(leader));
     if (leader) env.phy.partner_ok_delay = 2000;
     full_scale_setup(env, leader, leader ? 0.0 : FOLLOWER_PPM);
@@ -568,15 +566,7 @@
     if (leader) begin
       ok = first_ok_after(env, env.phy.training_entry);
     end else begin
-      first_ok = first_ok_after(env, env.phy.link_start);
-      drop = first_drop_after(env, env.phy.training_entry);
-      ok = first_ok_after(env, (drop >= 0) ? drop : env.phy.training_entry + 1);
-      env.note($sformatf("%s: first OK at cycle %0d, TRAINING at %0d, drop at %0d, second OK at %0d",
-                         label, first_ok, env.phy.training_entry, drop, ok));
-      env.check(first_ok >= 0 && first_ok <= env.phy.training_entry, $sformatf(
-                "%s: no OK in SILENT before TRAINING", label));
-      env.check(drop >= 0 && drop - env.phy.training_entry <= STATUS_DROP_CYCLES, $sformatf(
-                "%s: the status did not drop on entry to TRAINING", label));
+      ok = follower_second_ok(env, label);
     end
     check_startup_time(env, label, ok);
 

@@ -222,29 +222,15 @@
     report_afe(env, $sformatf("leader %s", tag));
   endtask
 
-  // Follower start-up: the status drops on entry to TRAINING and the target
-  // is measured at the second OK
-  task automatic run_follower_startup(bgt_tb_env env, string tag, real ppm, bit first);
-    string  label;
+  // Check the follower's first OK and drop, and return its second OK
+  // PHY control enters TRAINING in the cycle in which it sees the first OK,
+  // so the second OK is the first one after the drop.
+  function automatic longint follower_second_ok(bgt_tb_env env, string label);
     longint first_ok;
     longint drop;
     longint second_ok;
-    label = $sformatf("follower %s, partner %s ppm", tag, signed_figure(ppm));
-    env.note($sformatf("%s: start", label));
-    if (first) begin
-      startup_setup(env, tag, 1'b0, ppm, 1'b0);
-    end else begin
-      env.note("link taken back through IDLE for the next start");
-      env.phy.follower_ppm = ppm;
-      env.phy.go_idle(env.tb_cycle);
-    end
-    wait_for_data(env, label, STARTUP_LIMIT_CYCLES);
-    if (env.phy.data_entry < 0) return;
-
     first_ok  = first_ok_after(env, env.phy.link_start);
     drop      = first_drop_after(env, env.phy.training_entry);
-    // PHY control enters TRAINING in the cycle in which it sees the first OK,
-    // so the second OK is the first one after the drop
     second_ok = first_ok_after(env, (drop >= 0) ? drop : env.phy.training_entry + 1);
     env.note($sformatf(
              "%s: first OK at cycle %0d, TRAINING at %0d, drop at %0d, second OK at %0d, DATA at %0d",
@@ -265,6 +251,27 @@
                label,
                2 * (second_ok - env.phy.training_entry)
                ));
+    return second_ok;
+  endfunction
+
+  // Follower start-up: the status drops on entry to TRAINING and the target
+  // is measured at the second OK
+  task automatic run_follower_startup(bgt_tb_env env, string tag, real ppm, bit first);
+    string  label;
+    longint second_ok;
+    label = $sformatf("follower %s, partner %s ppm", tag, signed_figure(ppm));
+    env.note($sformatf("%s: start", label));
+    if (first) begin
+      startup_setup(env, tag, 1'b0, ppm, 1'b0);
+    end else begin
+      env.note("link taken back through IDLE for the next start");
+      env.phy.follower_ppm = ppm;
+      env.phy.go_idle(env.tb_cycle);
+    end
+    wait_for_data(env, label, STARTUP_LIMIT_CYCLES);
+    if (env.phy.data_entry < 0) return;
+
+    second_ok = follower_second_ok(env, label);
     check_startup_time(env, label, second_ok);
   endtask
 
