@@ -244,6 +244,24 @@ state except the two cases in `Wait states`_.
      - RO, write clears
      - 0x0000_0000
      - [15:0] cycles with an illegal phase code
+   * - 0x034
+     - FFE_MAIN_INIT
+     - RW
+     - 0x0004_0000
+     - [19:0] initial stored value of the FFE main tap, two's complement,
+       clamped to the FFE range when written
+   * - 0x038
+     - GAIN_INIT
+     - RW
+     - 0x0003_0000
+     - [19:0] initial stored value of the gain trim, clamped to its range when
+       written
+   * - 0x03C
+     - RETRAIN
+     - WO
+     - 0x0000_0000
+     - write [0] = 1: restart training (see the specification, Restarts);
+       reads 0
    * - 0x040 + 4p
      - CNT_ILLEGAL_TX[p]
      - RO, write clears
@@ -281,29 +299,6 @@ state except the two cases in `Wait states`_.
      - RW
      - 0x0000_0000
      - [4:0] per unit as in MASK, [31] GLOBAL
-   * - 0x080 + 4p
-     - CNT_CLAMP[p]
-     - RO, write clears
-     - 0x0000_0000
-     - [15:0] symbols of pair ``p`` whose updates clamped a coefficient
-   * - 0x034
-     - FFE_MAIN_INIT
-     - RW
-     - 0x0004_0000
-     - [19:0] initial stored value of the FFE main tap, two's complement,
-       clamped to the FFE range when written
-   * - 0x038
-     - GAIN_INIT
-     - RW
-     - 0x0003_0000
-     - [19:0] initial stored value of the gain trim, clamped to its range when
-       written
-   * - 0x03C
-     - RETRAIN
-     - WO
-     - 0x0000_0000
-     - write [0] = 1: restart training (see the specification, Restarts);
-       reads 0
    * - 0x07C
      - STICKY
      - RW1C
@@ -312,6 +307,11 @@ state except the two cases in `Wait states`_.
        [4] FREQ_CLAMP, [11:8] OVERLOAD per pair; each is set by its counter's
        event, also when the counter has stopped at 65535, and cleared by
        writing 1
+   * - 0x080 + 4p
+     - CNT_CLAMP[p]
+     - RO, write clears
+     - 0x0000_0000
+     - [15:0] symbols of pair ``p`` whose updates clamped a coefficient
    * - 0x090
      - CNT_SLIP_FWD
      - RO, write clears
