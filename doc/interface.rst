@@ -555,9 +555,10 @@ Counters
 ~~~~~~~~
 
 Every counter is 16 bits wide, counts every event (up to two per cycle where
-both lanes have one) and stops at 65535. A write of any value clears it. When a
-clear and events meet in one cycle, the counter takes the number of events of
-that cycle, so no event is lost.
+both lanes have one) and stops at 65535. A write of any value that completes at
+the end of cycle C0 clears it at the end of C0. The events counted at the end of
+C0 are kept, so the counter then holds the number of events of C0 and no event
+is lost.
 
 An event is counted in a fixed cycle, and a read that completes in a later cycle
 includes it.
@@ -604,8 +605,6 @@ includes it.
    * - CNT_OVERLOAD
      - a hold-off active in cycle ``c`` and not in ``c - 1``
      - ``c + 1``
-
-A clear written in the same cycle as the count keeps that cycle's events.
 
 Transfer rules
 ~~~~~~~~~~~~~~
