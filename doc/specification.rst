@@ -383,7 +383,8 @@ setting is read in one fixed cycle:
      - ``n + 6``
    * - DFE taps ``d[4..12]``, and ``d[3]`` of the even symbol
      - ``n + 7``
-   * - DFE taps ``d[1]``, ``d[2]``, ``d[3]`` of the odd symbol, slicer set
+   * - DFE taps ``d[1]`` and ``d[2]`` of both symbols, ``d[3]`` of the odd
+       symbol, slicer set
      - ``n + 8``
    * - Shaper taps for ``u[2n]``, ``u[2n+1]``
      - ``n + 1``
