@@ -46,7 +46,8 @@ All arithmetic is on integers of unbounded width unless a width is given.
   ``rnde(v, 0) = v``. It is used for every adaptive update (LMS steps, the
   gain-trim compensation and the timing loop).
 * ``sat(v, w)`` limits ``v`` to ``[-2**(w-1), 2**(w-1) - 1]``. It is used at
-  two nodes only, the FFE output and the canceller sum.
+  two nodes only, the FFE output and the canceller sum, which gives both the
+  soft symbol ``y`` and the residual ``r``.
 * ``clamp(v, lo, hi)`` limits a coefficient to its range. It is used only when a
   coefficient is written.
 
@@ -91,11 +92,11 @@ level spacing, so the five levels are -2, -1, 0, +1 and +2.
    * - FFE product ``x * c``
      - s24.12
      - ``2**-12`` ADC LSB
-     - ``|x c| <= 2**22``
+     - ``|x c| <= 512 * 8191 < 2**22``
    * - FFE accumulator ``s``
      - s28.12
      - ``2**-12`` ADC LSB
-     - ``|s| <= 16 * 2**22 = 2**26``
+     - ``|s| <= 16 * 512 * 8191 < 2**26``
    * - Gain trim, stored ``G``
      - u20.16
      - ``2**-16``
@@ -157,9 +158,10 @@ level spacing, so the five levels are -2, -1, 0, +1 and +2.
      - level / 256
      - ``-1536 <= e <= 1535``, because ``a`` is the level nearest ``y``
 
-The guard bits are the difference between a node's width and its bound. The
-FFE accumulator has one spare bit and the canceller sum two. Every other
-unsaturated node is exactly as wide as its bound needs, so no node can wrap.
+The guard bits are the difference between a node's width and the width that
+its bound needs. The FFE product, the FFE accumulator, the gain product and the
+canceller sum have one guard bit each. Every other unsaturated node is exactly
+as wide as its bound needs, so no node can wrap.
 The checkers assert each bound in simulation.
 
 Coefficient words
@@ -281,7 +283,7 @@ For output symbol ``m`` of pair ``p`` (the pair index is dropped below)::
 echo and NEXT adaptation from the residual error, the residual average of the
 sequencer and the timing detector.
 The canceller-sum saturation counter counts the symbols where the saturation of
-``y`` changed the value.
+``y`` changed the value. A saturation of ``r`` alone is not counted.
 
 The slicer decides among the five PAM5 levels, or among the three training
 levels -2, 0 and +2 that a 1000BASE-T partner sends in training and idle::
