@@ -412,6 +412,32 @@ cycle and written at its end, so it is used by every read from cycle
 update the same coefficient (FFE, gain trim, DFE), the odd symbol's update is
 applied to the result of the even symbol's update, each with its own clamp.
 
+The error delay of a unit is the distance from a symbol pair to the first
+symbol pair that uses its update, and it follows from the coefficient read
+cycles.
+
+.. list-table:: Error delay of each unit
+   :header-rows: 1
+
+   * - Coefficients
+     - First pair that uses the update of pair ``2n``, ``2n+1``
+     - Delay
+   * - FFE taps
+     - ``2n + 14``, ``2n + 15``
+     - 7 cycles
+   * - Echo and NEXT taps
+     - ``2n + 12``, ``2n + 13``
+     - 6 cycles
+   * - Gain trim
+     - ``2n + 10``, ``2n + 11``
+     - 5 cycles
+   * - DFE taps ``d[4..12]``, and ``d[3]`` of the even symbol
+     - ``2n + 6``, ``2n + 7``
+     - 3 cycles
+   * - DFE taps ``d[1]``, ``d[2]``, and ``d[3]`` of the odd symbol
+     - ``2n + 4``, ``2n + 5``
+     - 2 cycles
+
 The adaptation mask, the step shifts, the error source and the freeze bits are
 read in the same cycle ``m div 2 + 9``. An APB load of a coefficient in the same
 cycle as an update of that coefficient wins, and the update is discarded.
