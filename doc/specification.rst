@@ -561,14 +561,17 @@ Reset
 
 The block has one asynchronous active-low reset, ``rst_n``. Its release is
 synchronized to ``clk`` by the reset synchronizer wrapper. Every register of the
-block is reset: the datapath delay lines and pipeline registers to zero, every
-echo, NEXT and DFE coefficient and every FFE tap except the main tap to zero,
-the FFE main tap to 1.0 (stored 262144) and the gain trim to 3.0 (stored
-196608), and the configuration registers to the reset values of the interface
-document. While the block is in reset the APB port answers no transfer (PREADY
-low), the RX valid is low, the soft symbols and decisions are zero and the DAC
-words are zero. The AFE control outputs change only on clock edges, also when
-reset asserts.
+block is reset except the two AFE output registers: the datapath delay lines
+and pipeline registers to zero, every echo, NEXT and DFE coefficient and every
+FFE tap except the main tap to zero, the FFE main tap to 1.0 (stored 262144)
+and the gain trim to 3.0 (stored 196608), and the configuration registers to
+the reset values of the interface document. While the block is in reset the APB
+port answers no transfer (PREADY low), the RX valid is low, the soft symbols and
+decisions are zero and the DAC words are zero. No input port is taken in reset.
+The ADC samples, TX codes and phase codes of the cycles before cycle 0 count no
+event and reach no stream, and the first ones taken are those of cycle 0. The
+AFE output registers load the phase command and the gain code on every clock
+edge, so they change only on clock edges, also when reset asserts.
 
 Units and their interfaces
 --------------------------
