@@ -11,7 +11,9 @@ found cases 31 to 34. The changes to the timing detector, to the forced coast
 of the timing loop and to the leader's schedule were reviewed the same way
 (cases 35 to 42). The table keeps each failing case, its severity, the fix now in the
 specification, and the test or run that covers it. The tests are described in the
-test plan (``doc/test_plan.rst``).
+test plan (``doc/test_plan.rst``). A test listed in
+``dv/tests/known_failures.txt`` is called a listed known failure here, and it
+covers no case.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -30,17 +32,18 @@ test plan (``doc/test_plan.rst``).
      - Phase codes follow the PHY control states (IDLE, SILENT, TRAINING,
        DATA), status is evaluated in SILENT, TRAINING and DATA, and the fail
        path is held during the follower's blind echo step.
-     - ``startup_leader_0m`` reaches OK under the PHY-control model. The
-       follower tests (``startup_follower_*``) fail on a timing-loop fault (see
-       case 32) and are listed known failures.
+     - ``startup_leader_0m`` and ``startup_follower_50m`` reach OK under the
+       PHY-control model. ``startup_follower_0m`` and
+       ``startup_follower_100m`` fail and are listed known failures.
    * - 2
      - PHY control has one TRAINING state, so the leader could not tell when
        the far end started and when to move from echo to equalizer training.
      - high
      - Far-end detection (residual power above a threshold for a hold time)
        advances the leader's TRAINING schedule.
-     - ``startup_leader_0m`` (partner silent for 2,000 cycles; 12,000 and
-       30,000 at 50 and 100 m), ``partner_silent``.
+     - ``startup_leader_0m`` (partner silent for 2,000 cycles),
+       ``partner_silent``. ``startup_leader_50m`` and ``startup_leader_100m``
+       (12,000 and 30,000 cycles) are listed known failures.
    * - 3
      - The leader set its gain on its own echo; at 0 m the partner then clipped
        the ADC on most symbols, every rail hit restarted the hold-off, and the
@@ -51,8 +54,9 @@ test plan (``doc/test_plan.rst``).
        target band leaves room for PAM5 peaks; the gain trim compensates each
        step.
      - The gain loop and its compensation run in every start-up test and in
-       ``counter_events`` (rail steps). 0 m near full scale runs with loaded
-       coefficients in ``full_scale_0m``; a full-scale start-up is not run yet.
+       ``counter_events`` (rail steps). ``full_scale_0m`` runs 0 m near full
+       scale with loaded coefficients, and ``full_scale_startup_leader`` and
+       ``full_scale_startup_follower`` start up near full scale.
    * - 4
      - The overload hold-off started at the ADC and ended before the last
        update that a clipped sample corrupts; MSE was not held, so a 64-symbol
@@ -87,7 +91,8 @@ test plan (``doc/test_plan.rst``).
      - The AFE slews by at most one code per cycle the shorter way, and the AFE
        outputs come from flops without reset that change only on clock edges.
      - ``reset_roles`` and the AFE model's step check in the start-up tests.
-       ``follower_reset`` fails with the follower fault of case 32.
+       ``follower_reset`` is a listed known failure, because it starts with
+       the follower start-up of ``startup_follower_0m``.
    * - 8
      - A role change on the same edge as leaving IDLE was deferred, and a
        one-cycle illegal phase code in DATA cold-reset the port.
@@ -100,8 +105,10 @@ test plan (``doc/test_plan.rst``).
        locked at another phase in DATA, and MSE thresholds moved.
      - medium
      - Target, detector scale and thresholds have one value per symbol set.
-     - Registers per symbol set are built. ``data_transition`` fails with the
-       follower fault of case 32.
+     - Registers per symbol set are built. ``startup_follower_50m`` and
+       ``full_scale_startup_follower`` run on into DATA with no decision
+       error. ``data_transition`` is a listed known failure, because it starts
+       with the follower start-up of ``startup_follower_0m``.
    * - 10
      - With the FFE first, the echo at the canceller starts ``P`` symbols
        earlier and lasts 15 longer; a window fixed at the AFE latency missed
@@ -118,9 +125,10 @@ test plan (``doc/test_plan.rst``).
      - medium
      - A per-pair output shift keeps the 14 used bits on the echo level, and
        the used bits are rounded.
-     - ``echo_cancel_0m`` prints the coefficient-quantization share;
-       ``adapt_all_0m`` and ``adapt_residual`` measure the residual echo with
-       adapted coefficients.
+     - ``echo_cancel_0m`` prints the coefficient-quantization share, and
+       ``adapt_residual`` measures the residual echo with adapted
+       coefficients. ``adapt_all_0m`` measures it too but is a listed known
+       failure (its SNR against the MMSE figure).
    * - 12
      - A 1.5 times SER ratio cannot be resolved without enough errors.
      - medium
@@ -150,8 +158,9 @@ test plan (``doc/test_plan.rst``).
      - The follower's status goes NOT_OK on entry to TRAINING and qualifies
        again after echo acquisition; the start-up target is measured there.
      - The drop on entry to TRAINING is built and checked by the sequencer
-       checker; ``startup_follower_*`` would measure the second OK but fail on
-       case 32.
+       checker. ``startup_follower_50m`` and ``full_scale_startup_follower``
+       measure the start-up at the second OK. ``startup_follower_0m`` and
+       ``startup_follower_100m`` are listed known failures.
    * - 16
      - A receiver that failed in TRAINING after its first OK was never
        restarted, because maxwait had stopped for good.
@@ -258,7 +267,8 @@ test plan (``doc/test_plan.rst``).
        link failure.
      - low
      - The interface states that only a drop in DATA is a link failure.
-     - Testbench PHY-control model.
+     - Testbench PHY-control model in ``startup_follower_50m`` and
+       ``full_scale_startup_follower``.
    * - 31
      - The averages restarted on entry to DATA, so the status dropped about
        2,000 cycles after every entry to DATA.
@@ -287,8 +297,10 @@ test plan (``doc/test_plan.rst``).
        state of least output power. The leader's FFE is now held in step 12
        while the DFE and gain trim acquire (case 42). A main-tap position per
        pair does not help, because the starting delay moves with it.
-     - ``startup_leader_0m`` passes and ``startup_leader_50m`` reaches OK;
-       100 m is still listed.
+     - ``startup_leader_0m`` passes. ``startup_leader_50m`` reaches OK but is
+       a listed known failure (decision errors of pair 0 in DATA), and
+       ``startup_leader_100m`` is listed, so the case is not covered at 50 and
+       100 m.
    * - 34
      - The far-end flag was set by the leader's own uncancelled echo, so the
        leader left its echo steps at their minimum length.
@@ -358,12 +370,15 @@ test plan (``doc/test_plan.rst``).
        whose timing has lost every pair in TRAINING recovers only through
        IDLE, which the specification states.
      - Model smoke cases of the failing-pair group; ``startup_follower_50m``.
-       ``startup_follower_0m`` still fails for another reason (known issues).
+       ``startup_follower_0m`` is a listed known failure for another reason.
    * - 42
      - Where the leader's fixed phase puts two nearly equal samples at a
        pair's pulse peak, the FFE adapting in step 12 on decisions that did
        not yet follow the partner fell into a state of least output power.
      - high
      - The FFE is held in step 12 and starts in step 13.
-     - ``startup_leader_0m``, ``startup_leader_50m``; double-precision model
-       (OK at 76,800 symbols at 0 m and 123,904 at 50 m).
+     - ``startup_leader_0m`` passes. ``startup_leader_50m`` is a listed known
+       failure (decision errors of pair 0 in DATA). The double-precision model
+       with the leader schedule (``bgt_double_model.py --lms leader``, which no
+       make target runs) reached OK at 76,800 symbols at 0 m and 123,904 at
+       50 m.
