@@ -176,6 +176,7 @@ known issues).
 | The follower at 0 m with the nominal signal level qualifies in SILENT but not again in TRAINING: after the blind echo steps the pairs stay between 8 and 16 dB in step 7 (`startup_follower_0m`, and `phase_wraps`, `data_transition`, `follower_reset`, which start the same way, are listed in `dv/tests/known_failures.txt`) | not found yet. The same follower near full scale and at 50 m passes, and the double-precision LMS model with idealized timing reaches OK at 0 m, so the fault lies in the interplay of the timing loop with the equalizer's acquisition in TRAINING |
 | The follower at 100 m stays in SILENT: pair 1 stays near 12 dB and pair 2 near 18 dB with the loop locked (`startup_follower_100m` listed) | the loop picks one phase for all four pairs, and a pair whose pulse then has two nearly equal samples at its peak starts with a closed eye, as for the leader below |
 | The leader does not reach OK at 100 m, and at 50 m pair 0 still makes decision errors shortly after OK (`startup_leader_50m`, `startup_leader_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at the leader's fixed phase two nearly equal samples at pair 0's pulse peak close the eye at the start of acquisition, and an FFE adapting on such decisions falls into a state of least output power. Holding the FFE in step 12 fixed 0 m and 50 m in the double-precision model and at the top level; 100 m is still stuck in the model too. A main-tap position per pair does not help, because the starting delay moves with it |
+| `role_change` fails in its follower-to-leader part: the leader start-up at 0 m reaches DATA with pair 2 still converging (14.7 dB) and makes 4 decision errors in 8,000 symbols (listed) | not found yet |
 | After a leader start-up at 0 m pairs 1 to 3 end 0.6 to 1.2 dB below the LMS model (`startup_snr_0m` listed) | the model file of `make test` is a follower run with idealized timing, so the test does not compare the same schedule |
 | The steady-state SNR target against the double-precision model of the same architecture is not met in CI (`adapt_lms_*` listed) | the LMS model does not settle within the 32,768 DATA cycles that CI generates, and its settling check (drift below 0.1 dB between the last two eighths) is at the window-to-window noise of a settled pair; one run at 0 m against a settled 65,536-cycle model file put the block within -0.45 to +0.16 dB of it |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
