@@ -668,8 +668,10 @@ Let the write complete at the end of cycle C0.
    * - RETRAIN
      - the restart happens at the end of C1
    * - Schedule registers
-     - at the next start of a step; every other sequencer, timing and gain
-       register from C1
+     - at the next start of a step, so a step that starts at the end of C1 or
+       later takes the new entry, and one that starts at the end of C0 the old
+   * - Every other sequencer, timing and gain register
+     - from C1
    * - SHAPER
      - DAC words on the port from cycle C2
    * - DESKEW
@@ -723,5 +725,12 @@ Requests that meet
    * - Coefficient load, reinitialization, gain compensation and LMS update
        of one coefficient in one cycle
      - the load wins, then the reinitialization, then the compensation
-   * - RETRAIN written in the cycle in which the phase becomes IDLE
+   * - RETRAIN acting in the cycle in which the phase becomes IDLE
      - every unfrozen unit is reinitialized, whatever WARM_RESTART says
+   * - RETRAIN acting in the cycle in which the phase changes to SILENT,
+       TRAINING or DATA
+     - the schedule starts at the first step of the new phase, and the
+       restart of RETRAIN applies as well
+   * - RETRAIN acting in the cycle of a maxwait expiry
+     - both act: the expiry is counted and sets STICKY.MAXWAIT, and every
+       unfrozen unit is reinitialized, in SILENT too
