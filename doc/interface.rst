@@ -118,6 +118,12 @@ in reset, ``pready`` is low, ``dsp_dec_valid`` is low, the soft symbols,
 decisions and DAC words are zero, ``dsp_ctl_loc_rcvr_status`` is low, and every
 register holds its reset value.
 
+An APB transfer that is in its access phase when ``rst_n`` asserts does not
+complete in reset, and a write in it has no effect. If the requester keeps the
+transfer up through the reset, it completes in cycle 0 or later on the reset
+values of the registers. A requester that is reset with the block must start the
+transfer again.
+
 ``dsp_afe_phase`` and ``dsp_afe_gain`` come from flops without reset that load
 the phase command and the gain code on every clock edge, so they change only on
 clock edges, also when reset asserts. In reset the command and the code hold the
