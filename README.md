@@ -119,6 +119,7 @@ The figures come from one `make test` run of the current design (seeds of
 | Slicer SNR after software-driven adaptation at 100 m, against the MMSE figure | within 0.5 dB | 0.22 to 0.35 dB lower | `make test` (`adapt_all_100m`) |
 | Slicer SNR after software-driven adaptation at 0 m, against the MMSE figure | within 0.5 dB | 0.44 to 0.60 dB lower (missed, see known issues) | `make test` (`adapt_all_0m`) |
 | PAM5 SER at 100 m, noise set for a floating-point SER of 1e-4 to 1e-3 | within 1.5 times the model | 147 errors in 320,000 decisions (4.59e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 1.11, short run | `make test` (`ser_100m`) |
+| PAM5 SER at 100 m over 10**6 symbols per pair, the same | within 1.5 times the model | 1,632 errors in 4,000,000 decisions (4.08e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 0.99 | `make -C dv long` (`ser_100m`) |
 | Loc_rcvr_status OK after training start, leader at 0 m | at most 300,000 symbols | 73,108 symbols | `make test` (`startup_leader_0m`) |
 | The same, leader at 50 m | at most 300,000 symbols | 122,466 symbols (pair 0 still converging, 6 decision errors in 16,000 symbols of DATA, listed) | `make test` (`startup_leader_50m`) |
 | The same, leader at 0 m near full scale, with the gain trim starting at half, and after a replug | at most 300,000 symbols | 74,532, 73,158 and 70,596 symbols | `make test` (`full_scale_startup_leader`, `startup_half_gain`, `replug_retrain`) |
@@ -126,7 +127,9 @@ The figures come from one `make test` run of the current design (seeds of
 | The same, follower at 0 m near full scale, partner at +150 ppm | at most 300,000 symbols | 47,332 symbols, 30.2 to 35.8 dB in DATA, 16 forward and 9 backward wraps | `make test` (`full_scale_startup_follower`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
 
-The 10**6-symbol SER run, the start-up of the follower at 0 m (nominal level)
+The 10**6-symbol SER figure comes from the `ser_100m` test alone under the
+settings of `make -C dv long` (its channel and model files and `+LONG`), about
+15 minutes of simulation. The start-up of the follower at 0 m (nominal level)
 and 100 m and of the leader at 100 m, and the steady-state SNR against the
 double-precision LMS model of the same architecture are not met or not
 measured yet (see known issues).
@@ -186,7 +189,7 @@ known issues).
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | stated in the specification; TARGET is 0 at reset |
 | The restructured sequencer average (both symbols folded into one sum, +1.9 ns in unit synthesis) is not in the design | its equivalence proof with the current version did not finish (ABC and bitwuzla timed out on the squares), and an unproven change is not taken |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
-| The 10**6-symbol SER run under `make -C dv long` and the long start-up runs were not run | time; the short SER run in `make test` passes |
+| Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs have not | time |
 | `make pnr` and the coverage target are not built | the timing closure and the start-up at every length come first |
 | Of the 25 mutants that need a top-level testbench build, 15 have run on the design before the timing-loop change and have not run again since: 13 were killed (row 10 by the new test `overload_coast`), row 7 is proven equivalent with eqy and row 27 is waived. Rows 3, 14, 16, 18, 19, 20, 24, 26, 28 and 29 have not run, and CI still runs only the 5 rows of the timing unit testbench (`make mutants_unit`) | with ccache a mutant that leaves Verilator's model class header unchanged builds in about 1.5 minutes, but one that changes it, as rows 3, 23 and 26 did, costs a full build of about 16 minutes with 2 jobs, and CI already runs about 40 minutes |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
