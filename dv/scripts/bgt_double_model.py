@@ -38,8 +38,9 @@ DFE_MAX = 524255
 USED_MAX = 8191
 SOFT_SCALE = 256.0
 
-# Largest SNR change between the last two eighths of a settled LMS run
-LMS_DRIFT_DB = 0.1
+# Largest SNR change between the last two eighths of a settled LMS run, in
+# standard deviations of that change measured in the run itself
+LMS_DRIFT_SIGMAS = 3.0
 
 # Largest FFE tap after scaling, leaving room below the used range
 FFE_TARGET = 7600.0 / 4096.0
@@ -424,13 +425,15 @@ def lms_run(args, designs, metrics):
               f"{' '.join(f'{value:.2f}' for value in snr)} dB", flush=True)
 
     snr, drift, window_start = lms_model.steady_state(record)
-    settled = record["reached_data"] and np.all(np.abs(drift) < LMS_DRIFT_DB)
+    drift_limit = LMS_DRIFT_SIGMAS * lms_model.drift_spread(record)
+    settled = record["reached_data"] and bool(np.all(np.abs(drift) < drift_limit))
     for pair, design in enumerate(designs):
         metrics[pair]["snr_lms_db"] = snr[pair]
         metrics[pair]["snr_lms_drift_db"] = drift[pair]
+        metrics[pair]["snr_lms_drift_limit_db"] = drift_limit[pair]
         print(f"bgt_double_model: LMS {args.lms}: pair {pair} steady-state SNR {snr[pair]:.2f} dB, "
               f"MMSE {design['snr']:.2f} dB, difference {snr[pair] - design['snr']:.2f} dB, "
-              f"drift {drift[pair]:.3f} dB", flush=True)
+              f"drift {drift[pair]:.3f} dB (limit {drift_limit[pair]:.3f} dB)", flush=True)
     ok_cycle = record["ok_cycles"].get(lms_model.TRAINING, -1)
     if not record["reached_data"]:
         print(f"bgt_double_model: LMS {args.lms}: no DATA phase within the cycle limit", flush=True)
@@ -456,6 +459,8 @@ def lms_run(args, designs, metrics):
                   ("lms_event_ctrl", number, step.adapt_ctrl()), ("lms_event_step", number, step.shift_word)]
     lines += [("lms_gain_init", 0, gain_init), ("lms_events", 0, len(changes)), ("lms_window_start", 0, window_start),
               ("lms_run_end", 0, record["end"]), ("lms_ok_cycle", 0, ok_cycle),
+              ("lms_data_start", 0, record["data_start"] if record["reached_data"] else -1),
+              ("lms_partner_start", 0, -1 if partner_start is None else partner_start),
               ("lms_settled", 0, int(settled))]
     return lines
 

@@ -93,6 +93,9 @@ BLOCK_CYCLES = 512
 BLOCK_PAIRS = 4
 PAD = 256
 
+# Sub-windows of the last half of DATA for the spread of the settling check
+SPREAD_WINDOWS = 16
+
 
 class Step:
     def __init__(self, ctrl, shift):
@@ -572,6 +575,21 @@ def window_snr(record, first_cycle, last_cycle):
     # Report -inf where the partner sent nothing
     with np.errstate(divide="ignore"):
         return 10.0 * np.log10(levels / np.maximum(errors, 1e-300))
+
+
+def drift_spread(record):
+    """Standard deviation of the drift of steady_state, from the run's own window-to-window spread.
+    Successive differences of sub-window figures leave a slow trend out of the spread."""
+    start = record["data_start"]
+    length = record["end"] - start
+    edges = [start + length // 2 + index * length // (2 * SPREAD_WINDOWS) for index in range(SPREAD_WINDOWS + 1)]
+    with np.errstate(invalid="ignore"):
+        snr = np.array([window_snr(record, first, last) for first, last in zip(edges[:-1], edges[1:])])
+        steps = np.diff(snr, axis=0)
+        window_sigma = np.sqrt(np.mean(steps * steps, axis=0) / 2.0)
+
+    # The drift subtracts two means of a quarter of the sub-windows each
+    return window_sigma * np.sqrt(8.0 / SPREAD_WINDOWS)
 
 
 def steady_state(record):
