@@ -24,6 +24,9 @@ CHANNEL_JOBS ?= 4
 # Cycles of DATA in the LMS model runs, longer under make long
 LMS_DATA_CYCLES ?= 32768
 LONG_LMS_DATA_CYCLES := 131072
+
+# Cycles of TRAINING before the partner of a leader starts to send
+LEADER_PARTNER_START := 2048
 SOURCES := $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f model/*.sv model/*.svh tb/*.sv tb/*.svh tb/*.f tests/*.sv tests/*.svh)
 
 # Build parallelism, extra Verilator options and make variables of the C++ build
@@ -37,7 +40,7 @@ VERILATOR_FLAGS := --binary --build -j $(BUILD_JOBS) --timing --assert \
   $(EXTRA_VERILATOR_FLAGS) $(addprefix -MAKEFLAGS ,$(MODEL_MAKEFLAGS))
 
 CHANNELS := 0m 50m 100m edge ser
-DESIGNS := 0m 50m 100m 0m_fs edge ser
+DESIGNS := 0m 50m 100m 0m_leader 50m_leader 100m_leader 0m_fs edge ser
 CHANNEL_FILES := $(foreach tag,$(CHANNELS),$(CHANNEL_DIR)/channel_$(tag).txt)
 DESIGN_FILES := $(foreach tag,$(DESIGNS),$(CHANNEL_DIR)/coef_$(tag).txt)
 REGS_TABLE := $(CHANNEL_DIR)/bgt_regs_table.txt
@@ -86,6 +89,11 @@ $(CHANNEL_DIR)/coef_ser.txt: $(CHANNEL_DIR)/channel_ser.txt $(MODEL_SCRIPTS)
 
 $(CHANNEL_DIR)/coef_%m.txt: $(CHANNEL_DIR)/channel_%m.txt $(MODEL_SCRIPTS)
 	@$(PYTHON) scripts/bgt_double_model.py --channel $< --lms follower --data-cycles $(LMS_DATA_CYCLES) --out $@
+
+# Leader start-up of the LMS model, partner silent for its first cycles as in startup_snr
+$(CHANNEL_DIR)/coef_%m_leader.txt: $(CHANNEL_DIR)/channel_%m.txt $(MODEL_SCRIPTS)
+	@$(PYTHON) scripts/bgt_double_model.py --channel $< --lms leader --partner-start $(LEADER_PARTNER_START) \
+	  --data-cycles $(LMS_DATA_CYCLES) --out $@
 
 $(CHANNEL_DIR)/coef_%.txt: $(CHANNEL_DIR)/channel_%.txt $(MODEL_SCRIPTS)
 	@$(PYTHON) scripts/bgt_double_model.py --channel $< --out $@
