@@ -12,6 +12,14 @@
   localparam int ALIGN_SEARCH_CYCLES = 1024;
   localparam real FOLLOWER_PPM = 150.0;
   localparam string STARTUP_SNR_METRIC = "snr_lms_db";
+  localparam string STARTUP_RUN_VALUES[6] = '{
+      "lms_partner_start",
+      "lms_ok_cycle",
+      "lms_data_start",
+      "lms_window_start",
+      "lms_run_end",
+      "lms_settled"
+  };
 
   // Divide every step duration of the reset schedule
   task automatic shorten_schedule(bgt_tb_env env, int divisor);
@@ -291,64 +299,115 @@
     report_afe(env, $sformatf("follower %s", tag));
   endtask
 
-  // Slicer SNR in steady state after a leader start-up
+  function automatic longint model_run_value(bgt_tb_coef_file run, string name);
+    return longint'(run.get_metric(name, 0));
+  endfunction
+
+  // Slicer SNR in steady state after a leader start-up, against the leader run
+  // of the LMS model over the same window of DATA
   task automatic test_startup_snr(bgt_tb_env env, string tag);
+    bgt_tb_coef_file model_run;
+    string model_path;
+    longint data_start;
+    longint window_offset;
+    longint window_cycles;
+    bit model_reference;
     real dut;
     real model;
-    bit  present;
-    env.phy.partner_ok_delay = 2000;
-    startup_setup(env, tag, 1'b1, 0.0, 1'b0);
-    wait_for_data(env, $sformatf("SNR %s", tag), STARTUP_LIMIT_CYCLES);
-    if (env.phy.data_entry < 0) return;
-    env.note(
-        "the DUT leads and holds the sampling phase of the coefficient file, settling in DATA");
-    env.cycles(env.scaled(20000, 60000));
-    env.clear_monitors();
-    env.snr_on = 1'b1;
-    env.cycles(env.scaled(8000, 100000));
-    env.snr_on = 1'b0;
-    env.note($sformatf(
-             "slicer SNR at %s after start-up over %0d symbols per pair (target: within %0.1f dB of the double-precision model, metric %s)",
-             tag,
-             env.snr_count[0],
-             SNR_TOLERANCE_DB,
-             STARTUP_SNR_METRIC
-             ));
-    env.note("pair    DUT dB   model dB   ideal coefficients dB   difference dB");
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      dut = env.snr_db(pair);
-      present = env.coefs.has_metric(STARTUP_SNR_METRIC, pair);
-      model = env.coefs.get_metric(STARTUP_SNR_METRIC, pair);
-      env.note($sformatf(
-               "%4d %9.2f %10s %23.2f %15s",
-               pair,
-               dut,
-               present ? $sformatf(
-                   "%0.2f", model
-               ) : "missing",
-               env.coefs.get_metric(
-                   "snr_double_db", pair
-               ),
-               present ? $sformatf(
-                   "%0.2f", dut - model
-               ) : "-"
-               ));
-      if (!present) begin
-        env.fail($sformatf(
-                 "pair %0d: the coefficient file has no %s figure from the double-precision model",
-                 pair,
-                 STARTUP_SNR_METRIC
-                 ));
-      end else begin
-        env.check(dut >= model - SNR_TOLERANCE_DB, $sformatf(
-                  "pair %0d slicer SNR %0.2f dB is more than %0.1f dB below the model (%0.2f dB)",
-                  pair,
-                  dut,
-                  SNR_TOLERANCE_DB,
-                  model
-                  ));
+
+    // Load the leader run of the model
+    model_run  = new();
+    model_path = {env.channel_dir, "/coef_", tag, "_leader.txt"};
+    if (!model_run.load(model_path)) begin
+      env.fail($sformatf("LMS model file %s missing", model_path));
+      return;
+    end
+    foreach (STARTUP_RUN_VALUES[index]) begin
+      if (!model_run.has_metric(STARTUP_RUN_VALUES[index], 0)) begin
+        env.fail($sformatf("%s holds no %s", model_path, STARTUP_RUN_VALUES[index]));
+        return;
       end
     end
+    if (model_run_value(model_run, "lms_partner_start") < 0) begin
+      env.fail($sformatf("%s is not a leader run of the LMS model", model_path));
+      return;
+    end
+    data_start = model_run_value(model_run, "lms_data_start");
+    window_offset = model_run_value(model_run, "lms_window_start") - data_start;
+    window_cycles = model_run_value(model_run, "lms_run_end") -
+        model_run_value(model_run, "lms_window_start");
+    model_reference = data_start >= 0 && model_run_value(model_run, "lms_settled") == 1;
+    env.note($sformatf(
+             "LMS model, leader: partner from cycle %0d, status OK in TRAINING at cycle %0d, DATA from cycle %0d, %s",
+             model_run_value(model_run, "lms_partner_start"),
+             model_run_value(model_run, "lms_ok_cycle"),
+             data_start,
+             (data_start < 0) ? "no DATA" : (model_reference ? "settled" : "NOT settled")
+             ));
+
+    // Start up with the partner silent for as long as in the model
+    env.phy.partner_ok_delay = model_run_value(model_run, "lms_partner_start");
+    startup_setup(env, tag, 1'b1, 0.0, 1'b0);
+    env.check(
+        model_run.afe_phase == env.coefs.afe_phase && model_run.afe_gain == env.coefs.afe_gain,
+        "the LMS model's leader run has another AFE setting than the coefficient file");
+    wait_for_data(env, $sformatf("SNR %s", tag), STARTUP_LIMIT_CYCLES);
+    if (env.phy.data_entry < 0) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++)
+      env.note($sformatf(
+               "pair %0d: LMS model %0.2f dB, no figure of the block",
+               pair,
+               model_run.get_metric(STARTUP_SNR_METRIC, pair)
+               ));
+      return;
+    end
+    if (data_start < 0) begin
+      env.fail("the LMS model's leader run does not reach DATA, so it gives no reference");
+      return;
+    end
+
+    // Measure over the model's steady-state window, counted from DATA
+    env.note($sformatf(
+             "the DUT leads and holds the sampling phase of the coefficient file; SNR from %0d to %0d cycles after DATA",
+             window_offset,
+             window_offset + window_cycles
+             ));
+    while (env.tb_cycle < env.phy.data_entry + window_offset + RX_LATENCY) env.cycles(1);
+    env.clear_monitors();
+    env.snr_on = 1'b1;
+    env.cycles(int'(window_cycles));
+    env.snr_on = 1'b0;
+    env.note($sformatf(
+             "slicer SNR at %s after start-up over %0d symbols per pair (target: within %0.1f dB of the LMS model)",
+             tag,
+             env.snr_count[0],
+             SNR_TOLERANCE_DB
+             ));
+    env.note(
+        "pair    DUT dB   LMS model dB   model drift dB   drift limit dB   MMSE dB   difference dB");
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      dut   = env.snr_db(pair);
+      model = model_run.get_metric(STARTUP_SNR_METRIC, pair);
+      env.note($sformatf(
+               "%4d %9.2f %14.2f %16.3f %16.3f %9.2f %15.2f",
+               pair,
+               dut,
+               model,
+               model_run.get_metric("snr_lms_drift_db", pair),
+               model_run.get_metric("snr_lms_drift_limit_db", pair),
+               model_run.get_metric("snr_double_db", pair),
+               dut - model
+               ));
+      env.check(dut >= model - SNR_TOLERANCE_DB && dut <= model + SNR_TOLERANCE_DB, $sformatf(
+                "pair %0d slicer SNR %0.2f dB is not within %0.1f dB of the LMS model (%0.2f dB)",
+                pair,
+                dut,
+                SNR_TOLERANCE_DB,
+                model
+                ));
+    end
+    env.check(model_reference,
+              "the LMS model's leader run did not settle, so its SNR is no reference");
   endtask
 
   // Clear a slip counter and note the command wraps seen on the port so far

@@ -92,6 +92,13 @@
              run_value(env, "lms_window_start", 0),
              run_value(env, "lms_run_end", 0)
              ));
+    for (int pair = 0; pair < NUM_PAIRS; pair++)
+      env.note($sformatf(
+               "LMS model pair %0d: drift between the last two eighths %0.3f dB, limit %0.3f dB",
+               pair,
+               env.coefs.get_metric("snr_lms_drift_db", pair),
+               env.coefs.get_metric("snr_lms_drift_limit_db", pair)
+               ));
     env.check(run_value(env, "lms_settled", 0) == 1,
               "the LMS model did not settle, so its SNR is no reference");
 
