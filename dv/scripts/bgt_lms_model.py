@@ -579,14 +579,14 @@ def window_snr(record, first_cycle, last_cycle):
 
 def drift_spread(record):
     """Standard deviation of the drift of steady_state, from the run's own window-to-window spread.
-    Successive differences of sub-window figures leave a slow trend out of the spread."""
+    Second differences of the sub-window figures leave a steady trend out of the spread."""
     start = record["data_start"]
     length = record["end"] - start
     edges = [start + length // 2 + index * length // (2 * SPREAD_WINDOWS) for index in range(SPREAD_WINDOWS + 1)]
     with np.errstate(invalid="ignore"):
         snr = np.array([window_snr(record, first, last) for first, last in zip(edges[:-1], edges[1:])])
-        steps = np.diff(snr, axis=0)
-        window_sigma = np.sqrt(np.mean(steps * steps, axis=0) / 2.0)
+        bends = np.diff(snr, n=2, axis=0)
+        window_sigma = np.sqrt(np.mean(bends * bends, axis=0) / 6.0)
 
     # The drift subtracts two means of a quarter of the sub-windows each
     return window_sigma * np.sqrt(8.0 / SPREAD_WINDOWS)
