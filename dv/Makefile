@@ -22,7 +22,7 @@ LONG_CHANNEL_DIR := $(BUILD_ABS)/channels_long
 CHANNEL_JOBS ?= 4
 
 # Cycles of DATA in the LMS model runs, longer under make long
-LMS_DATA_CYCLES ?= 32768
+LMS_DATA_CYCLES ?= 65536
 LONG_LMS_DATA_CYCLES := 131072
 
 # Cycles of TRAINING before the partner of a leader starts to send
