@@ -131,17 +131,38 @@ and ``adapt_lms`` loads the same value into the block. PHY control moves to the
 next phase at the first 512-cycle boundary after Loc_rcvr_status goes OK, and
 the testbench replays the phases and steps that the model wrote.
 
+The model runs once per cable length in each role. The follower run
+(``coef_0m.txt`` and the others) is the one that ``adapt_lms`` replays. The
+leader run (``coef_0m_leader.txt`` and the others) starts in TRAINING with the
+partner silent for its first 2,048 cycles, as the block does in
+``startup_snr``, and its file also holds the cycles of the partner's start and
+of DATA. ``startup_snr`` takes the partner delay from that file and measures
+the block over the model's steady-state window, counted from the cycle in which
+the block enters DATA. The block runs its own gain loop there and starts the
+gain trim at GAIN_INIT, so that comparison still includes the model's ideal
+gain loop. A leader holds its sampling phase in both.
+
 Both figures are the mean square decision over the mean square slicer error.
 The steady-state figure is taken over the last quarter of the DATA phase, in
-which the schedule runs its last step. A run has settled when the figures of
-the last two eighths of DATA differ by less than 0.1 dB on every pair, and a
-test that compares with an unsettled run fails. The model runs 32,768 cycles of
-DATA in ``make test`` and 131,072 under ``make -C dv long``, which writes its
-coefficient files to a folder of its own. Note that the figure of one eighth
-has a statistical error of its own (about 0.07 dB in the short run and 0.035 dB
-in the long one), so a run close to the limit can be judged either way. The
-SER count of the model uses the unquantized MMSE coefficients with its own
-decisions fed back, over 10**6 symbols per pair.
+which the schedule runs its last step. Its drift is the figure of the last
+eighth of DATA minus that of the eighth before. The limit of the drift is set
+per pair from the model's own run. The last half of DATA is cut into 16 equal
+windows, the spread of their figures is taken from their second differences,
+so that a steady trend does not count as spread, and the limit is three times
+the standard deviation that this spread gives for the drift. A run has settled
+when it reached DATA and every pair's drift is below its limit, and a test that
+compares with an unsettled run fails. The limit is 0.18 to 0.34 dB in the runs
+of ``make test``. A fixed limit near 0.1 dB would reject settled runs, because
+the figure of one eighth varies by about 0.1 dB from window to window. Note
+that a trend smaller than the limit still passes, so the drift and its limit
+are printed beside every comparison.
+
+The model runs 65,536 cycles of DATA in ``make test`` and 131,072 under
+``make -C dv long``, which writes its coefficient files to a folder of its own.
+With 32,768 cycles the leader run at 0 m was still rising on pair 0 (0.72 dB
+from one eighth to the next) when it ended. The SER count of the model uses
+the unquantized MMSE coefficients with its own decisions fed back, over 10**6
+symbols per pair.
 
 Start-up tests
 --------------
@@ -168,7 +189,9 @@ their printout.
      - follower start-up at +150, -150 and +150 ppm, the drop on entry to
        TRAINING, the second OK within 300,000 symbols of training start
    * - ``startup_snr_0m``, ``startup_snr_50m``, ``startup_snr_100m``
-     - slicer SNR per pair after a leader start-up against ``snr_lms_db``
+     - slicer SNR per pair after a leader start-up, partner silent for the
+       first 2,048 cycles, within 0.5 dB either way of ``snr_lms_db`` of the
+       leader run of the LMS model, over the same window after DATA entry
    * - ``phase_wraps``
      - follower in DATA at +150 and then -150 ppm, decisions at constant
        latency across every wrap, CNT_SLIP_FWD and CNT_SLIP_BACK equal to the
