@@ -312,6 +312,7 @@
     longint window_offset;
     longint window_cycles;
     bit model_reference;
+    string model_state;
     real dut;
     real model;
 
@@ -337,12 +338,15 @@
     window_cycles = model_run_value(model_run, "lms_run_end") -
         model_run_value(model_run, "lms_window_start");
     model_reference = data_start >= 0 && model_run_value(model_run, "lms_settled") == 1;
+    if (data_start < 0) model_state = "no DATA";
+    else if (model_reference) model_state = "settled";
+    else model_state = "NOT settled";
     env.note($sformatf(
              "LMS model, leader: partner from cycle %0d, status OK in TRAINING at cycle %0d, DATA from cycle %0d, %s",
              model_run_value(model_run, "lms_partner_start"),
              model_run_value(model_run, "lms_ok_cycle"),
              data_start,
-             (data_start < 0) ? "no DATA" : (model_reference ? "settled" : "NOT settled")
+             model_state
              ));
 
     // Start up with the partner silent for as long as in the model
