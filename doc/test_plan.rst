@@ -151,7 +151,7 @@ windows, the spread of their figures is taken from their second differences,
 so that a steady trend does not count as spread, and the limit is three times
 the standard deviation that this spread gives for the drift. A run has settled
 when it reached DATA and every pair's drift is below its limit, and a test that
-compares with an unsettled run fails. The limit is 0.18 to 0.34 dB in the runs
+compares with an unsettled run fails. The limit is 0.13 to 0.42 dB in the runs
 of ``make test``. A fixed limit near 0.1 dB would reject settled runs, because
 the figure of one eighth varies by about 0.1 dB from window to window. Note
 that a trend smaller than the limit still passes, so the drift and its limit

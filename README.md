@@ -118,6 +118,12 @@ The figures come from one `make test` run of the current design (seeds of
 | Residual echo plus NEXT at 0 m after adaptation, ADC quantization excluded | 45 dB below input | 48.5 to 49.7 dB (all units adapting), 48.4 to 50.8 dB (echo and NEXT from the residual, partner silent) | `make test` (`adapt_all_0m`, `adapt_residual`) |
 | Slicer SNR after software-driven adaptation at 100 m, against the MMSE figure | within 0.5 dB | 0.22 to 0.35 dB lower | `make test` (`adapt_all_100m`) |
 | Slicer SNR after software-driven adaptation at 0 m, against the MMSE figure | within 0.5 dB | 0.44 to 0.60 dB lower (missed, see known issues) | `make test` (`adapt_all_0m`) |
+| Steady-state slicer SNR after a start-up from reset through the follower schedule of the LMS model, against that model, 0 m | within 0.5 dB | -0.43 to +0.12 dB (38.15 to 38.70 dB against 38.39 to 38.82 dB) | `make test` (`adapt_lms_0m`) |
+| The same at 50 m | within 0.5 dB | -0.72 to +0.21 dB, model not settled on pair 0 (missed, see known issues) | `make test` (`adapt_lms_50m`) |
+| The same at 100 m | within 0.5 dB | -8.65 to -0.15 dB, pairs 0 and 2 at 12.5 and 14.9 dB against 21.1 dB (missed) | `make test` (`adapt_lms_100m`) |
+| Steady-state slicer SNR after a leader start-up, against the leader run of the LMS model over the same window after DATA, 0 m | within 0.5 dB | -0.05 to +0.32 dB (38.51 to 39.27 dB against 38.55 to 39.05 dB) | `make test` (`startup_snr_0m`) |
+| The same at 50 m | within 0.5 dB | -1.48 to +0.87 dB, model not settled on pair 3 (missed) | `make test` (`startup_snr_50m`) |
+| The same at 100 m | within 0.5 dB | not measured, because neither the block nor the model reaches DATA (pair 0 near 7.2 dB in both) | `make test` (`startup_snr_100m`) |
 | PAM5 SER at 100 m, noise set for a floating-point SER of 1e-4 to 1e-3 | within 1.5 times the model | 147 errors in 320,000 decisions (4.59e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 1.11, short run | `make test` (`ser_100m`) |
 | Loc_rcvr_status OK after training start, leader at 0 m | at most 300,000 symbols | 73,108 symbols | `make test` (`startup_leader_0m`) |
 | The same, leader at 50 m | at most 300,000 symbols | 122,466 symbols (pair 0 still converging, 6 decision errors in 16,000 symbols of DATA, listed) | `make test` (`startup_leader_50m`) |
@@ -128,8 +134,9 @@ The figures come from one `make test` run of the current design (seeds of
 
 The 10**6-symbol SER run, the start-up of the follower at 0 m (nominal level)
 and 100 m and of the leader at 100 m, and the steady-state SNR against the
-double-precision LMS model of the same architecture are not met or not
-measured yet (see known issues).
+double-precision LMS model at 50 m and 100 m are not met or not measured yet
+(see known issues). The six rows against the LMS model come from runs of those
+tests alone on the same design and seeds.
 
 `make formal` proves eight properties by k-induction (deskew mapping and
 order, the phase command's slew and slip count, the event counter, the APB
@@ -176,10 +183,9 @@ known issues).
 | The follower at 0 m with the nominal signal level qualifies in SILENT but not again in TRAINING: after the blind echo steps the pairs stay between 8 and 16 dB in step 7 (`startup_follower_0m`, and `phase_wraps`, `data_transition`, `follower_reset`, which start the same way, are listed in `dv/tests/known_failures.txt`) | not found yet. The same follower near full scale and at 50 m passes, and the double-precision LMS model with idealized timing reaches OK at 0 m, so the fault lies in the interplay of the timing loop with the equalizer's acquisition in TRAINING |
 | The follower at 100 m stays in SILENT: pair 1 stays near 12 dB and pair 2 near 18 dB with the loop locked (`startup_follower_100m` listed) | the loop picks one phase for all four pairs, and a pair whose pulse then has two nearly equal samples at its peak starts with a closed eye, as for the leader below |
 | The leader does not reach OK at 100 m, and at 50 m pair 0 still makes decision errors shortly after OK (`startup_leader_50m`, `startup_leader_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at the leader's fixed phase two nearly equal samples at pair 0's pulse peak close the eye at the start of acquisition, and an FFE adapting on such decisions falls into a state of least output power. Holding the FFE in step 12 fixed 0 m and 50 m in the double-precision model and at the top level; 100 m is still stuck in the model too. A main-tap position per pair does not help, because the starting delay moves with it |
-| After a leader start-up at 0 m pairs 1 to 3 end 0.6 to 1.2 dB below the LMS model (`startup_snr_0m` listed) | the model file of `make test` is a follower run with idealized timing, so the test does not compare the same schedule |
-| The steady-state SNR target against the double-precision model of the same architecture is not met in CI (`adapt_lms_*` listed) | the LMS model does not settle within the 32,768 DATA cycles that CI generates, and its settling check (drift below 0.1 dB between the last two eighths) is at the window-to-window noise of a settled pair; one run at 0 m against a settled 65,536-cycle model file put the block within -0.45 to +0.16 dB of it |
+| The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at 50 m neither LMS run settles within 65,536 cycles of DATA (pair 0 of the follower run, pair 3 of the leader run), and the block is 0.6 to 0.7 dB below the follower run on its settled pairs 1 and 2 and 1.48 dB below the leader run on pair 2. At 100 m the block's pairs 0 and 2 end 6 to 9 dB below the settled follower run while matching the fixed-point reference model bit for bit, and in the leader start-up the block and the model both hold pair 0 near 7.2 dB without reaching DATA, so that comparison says nothing |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
-| The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level |
+| The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level. In `startup_snr` the block runs its own gain loop, and the leader holds its phase in both |
 | Timing closure at 62.5 MHz is not reached before placement. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -1.29 ns at the slow corner (total -39.8 ns) after 14,497 buffers on the nets above a fanout of 16, and -5.22 ns with the nets unbuffered | two paths still fail after buffering: the timing loop's frequency update, -1.29 ns from a registered decision through the detector tree, the scale, the rounding of the integral step and the clamped frequency adder, and the FFE's gain-trim update, -0.28 ns from the stored gain trim back to itself. Every other unit meets 16 ns (sequencer +0.68 ns, DFE +2.36 ns, echo +5.55 ns, NEXT +5.67 ns). Both paths are updates that the specification computes in one cycle, so closing them needs a stated extra cycle of latency in the loop, or a restructured adder; this is the second attempt at the clock, so the miss is listed here |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop and no TRAINING step acquires; the specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | stated in the specification; TARGET is 0 at reset |
