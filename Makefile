@@ -56,7 +56,7 @@ SYN_NETLISTS = $(foreach block,$(SYN_BLOCKS),$(call syn_netlist,$(block)))
 SYN_SLOW_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYN_LEFS = $(addprefix $(FLOW_HOME)/platforms/ihp-sg13g2/lef/,sg13g2_tech.lef sg13g2_stdcell.lef)
 
-.PHONY: all lint elab test formal mutants mutants_unit synth clean
+.PHONY: all lint elab test formal mutants mutants_unit mutants_top synth clean
 
 all: lint elab test
 
@@ -141,14 +141,21 @@ formal:
 # Mutants: every row, or the rows caught by a unit testbench
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS ?=
-MUTANT_RUN := python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) --build-dir $(BUILD_ABS)/mutants
+MUTANT_RUN := python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+# Top-level rows share one build at -O0, each selected at run time
+# The killing tests run for seconds, so a C++ build without optimisation is the cheaper side.
+MUTANT_SHARED := --shared --verilator-flags '' --channel-build $(BUILD_ABS)/top \
+  --model-makeflags 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
 
 mutants:
-	@command -v ccache > /dev/null || { echo "mutants: ccache not on PATH"; echo "0 passed, 1 failed"; exit 1; }
-	@$(MUTANT_RUN) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+	@$(MUTANT_RUN) $(MUTANT_SHARED) --build-dir $(BUILD_ABS)/mutants
 
 mutants_unit:
-	@$(MUTANT_RUN) --unit-only
+	@$(MUTANT_RUN) --unit-only --build-dir $(BUILD_ABS)/mutants_unit
+
+mutants_top:
+	@$(MUTANT_RUN) $(MUTANT_SHARED) --top-only --build-dir $(BUILD_ABS)/mutants_top
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }

@@ -143,6 +143,180 @@ def apply_mutant(row, copy):
     return True
 
 
+SCHEMA_PACKAGE = "bgt_mutant_pkg"
+SCHEMA_PLUSARG = "BGT_MUTANT"
+STATEMENT_STOP = re.compile(r"\b(begin|end|endcase|else)\b")
+DECLARATION = re.compile(r"^\s*(localparam|parameter|logic|wire|reg|int|integer|bit|genvar|typedef|for)\b")
+
+
+def masked(text):
+    # Blank out comments and strings, keeping every offset
+    out = list(text)
+    for match in re.finditer(r"//[^\n]*|/\*.*?\*/|\"(?:\\.|[^\"\\])*\"", text, re.S):
+        for index in range(match.start(), match.end()):
+            if out[index] != "\n":
+                out[index] = " "
+    return "".join(out)
+
+
+def enclosing_group(code, start, end):
+    # Innermost parenthesised expression around [start, end) inside one statement
+    depth = 0
+    index = start - 1
+    while index >= 0:
+        char = code[index]
+        if char in ")]}":
+            depth += 1
+        elif char in "([{":
+            if depth == 0:
+                if char != "(":
+                    index -= 1
+                    continue
+                break
+            depth -= 1
+        elif char == ";" or STATEMENT_STOP.match(code, index) and not re.match(r"\w", code[index - 1]):
+            if depth == 0:
+                return None
+        index -= 1
+    if index < 0:
+        return None
+    opening = index
+    depth = 0
+    for close in range(opening, len(code)):
+        if code[close] in "([{":
+            depth += 1
+        elif code[close] in ")]}":
+            depth -= 1
+            if depth == 0:
+                break
+    else:
+        return None
+    if close < end:
+        return None
+    inner = code[opening + 1:close]
+    level = 0
+    for char in inner:
+        level += char in "([{"
+        level -= char in ")]}"
+        if level == 0 and char in ",;":
+            return None
+    before = code[:opening].rstrip()
+    if before.endswith("#") or re.search(r"\.\w+$", before) or re.search(r"\bfor$", before):
+        return None
+    return opening + 1, close
+
+
+def statement_value(code, start, end):
+    # Right-hand side of the assignment statement around [start, end)
+    stop = code.find(";", end)
+    if stop < 0:
+        return None
+    first = max(code.rfind(";", 0, start), -1) + 1
+    for match in STATEMENT_STOP.finditer(code, first, start):
+        first = max(first, match.end())
+    statement = code[first:stop]
+    if DECLARATION.match(statement):
+        return None
+    returned = re.match(r"\s*return\b", statement)
+    if returned:
+        value = first + returned.end()
+        return (value, stop) if value <= start <= end <= stop else None
+    depth = 0
+    for offset, char in enumerate(statement):
+        depth += char in "([{"
+        depth -= char in ")]}"
+        if depth or char not in "<=":
+            continue
+        if char == "<":
+            if statement[offset + 1:offset + 2] == "=":
+                value = first + offset + 2
+                break
+            continue
+        if statement[offset + 1:offset + 2] == "=" or statement[offset - 1:offset] in ("=", "!", "<", ">"):
+            continue
+        value = first + offset + 1
+        break
+    else:
+        return None
+    if not value <= start <= end <= stop:
+        return None
+    return value, stop
+
+
+def schema_edit(text, row):
+    # Locate the change of one row and the expression that holds it
+    lines = text.split("\n")
+    index = find_line(lines, row["old"], int(row["line"]))
+    if index is None:
+        return None
+    old, new = row["old"], row["new"]
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
+        suffix += 1
+    base = sum(len(line) + 1 for line in lines[:index]) + lines[index].index(old)
+    start, end = base + prefix, base + len(old) - suffix
+    code = masked(text)
+    region = enclosing_group(code, start, end) or statement_value(code, start, end)
+    if region is None:
+        return None
+    first, last = region
+    before = text[first:last]
+    after = text[first:start] + new[prefix:len(new) - suffix] + text[end:last]
+    wrapped = f"(({SCHEMA_PACKAGE}::active == 32'd{row['id']}) ? ({after.strip()}) : ({before.strip()}))"
+    lead = before[:len(before) - len(before.lstrip())]
+    trail = before[len(before.rstrip()):]
+    return first, last, lead + wrapped + trail, index + 1
+
+
+def build_schema(copy, rows):
+    # Put every row into one copy behind a run-time select, or return it as not expressible
+    edits = {}
+    left_out = []
+    for row in rows:
+        path = os.path.join(copy, row["file"])
+        with open(path) as source:
+            text = source.read()
+        edit = schema_edit(text, row)
+        if edit is None:
+            left_out.append(row)
+            continue
+        edits.setdefault(row["file"], []).append((edit, row))
+    for relative, items in edits.items():
+        path = os.path.join(copy, relative)
+        with open(path) as source:
+            text = source.read()
+        items.sort(key=lambda item: item[0][0], reverse=True)
+        limit = len(text) + 1
+        for (first, last, replacement, number), row in items:
+            if last > limit:
+                left_out.append(row)
+                print(f"mutant {row['id']}: overlaps another row in {relative}, built on its own", flush=True)
+                continue
+            text = text[:first] + replacement + text[last:]
+            limit = first
+            print(f"mutant {row['id']}: selectable at {relative}:{number}", flush=True)
+        with open(path, "w") as target:
+            target.write(text)
+
+    # Read the select from a plusarg, in a package placed ahead of the design's own package
+    package_path = os.path.join(copy, "rtl", "common", "bgt_pkg.sv")
+    with open(package_path) as source:
+        package_text = source.read()
+    with open(package_path, "w") as target:
+        target.write(f"package {SCHEMA_PACKAGE};\n"
+                     f"  function automatic int unsigned read_active();\n"
+                     f"    int unsigned value = 0;\n"
+                     f"    void'($value$plusargs(\"{SCHEMA_PLUSARG}=%d\", value));\n"
+                     f"    return value;\n"
+                     f"  endfunction\n"
+                     f"  int unsigned active = read_active();\n"
+                     f"endpackage\n\n" + package_text)
+    return left_out
+
+
 def run_logged(command, cwd, log_path, timeout, env=None):
     with open(log_path, "w") as log:
         try:
@@ -152,9 +326,11 @@ def run_logged(command, cwd, log_path, timeout, env=None):
             return None
 
 
-def run_unit(row, copy, build, timeout):
-    log_path = os.path.join(build, "run.log")
+def run_unit(row, copy, build, timeout, select=0):
+    log_path = os.path.join(build, f"run_{select}.log" if select else "run.log")
     command = f"make -C dv/unit/{row['test'].split(':', 1)[1]} test BUILD_DIR={build}/unit"
+    if select:
+        command += f" RUN_FLAGS='+verilator+rand+reset+2 +verilator+seed+1 +{SCHEMA_PLUSARG}={select}'"
     status = run_logged(command, copy, log_path, timeout * 4)
     if status is None:
         return "timeout"
@@ -162,6 +338,41 @@ def run_unit(row, copy, build, timeout):
     if "build: failed" in text or "build failed" in text or "%Error" in text and "passed," not in text:
         return "no build"
     return "survived" if status == 0 else "killed"
+
+
+def run_unit_shared(args, root, rows, results, times):
+    # Build each unit testbench once with its rows selectable, and run it once per row
+    alone = []
+    for unit in sorted({row["test"].split(":", 1)[1] for row in rows}):
+        group = [row for row in rows if row["test"] == f"unit:{unit}"]
+        build = os.path.join(root, f"unit_{unit}")
+        copy = os.path.join(build, "repo")
+        shutil.rmtree(build, ignore_errors=True)
+        os.makedirs(build)
+        shutil.copytree(REPO, copy, ignore=shutil.ignore_patterns("build", ".git"))
+        left_out = build_schema(copy, group)
+        alone += left_out
+        group = [row for row in group if row not in left_out]
+        if not group:
+            continue
+        start = time.time()
+        baseline = run_unit(group[0], copy, build, args.timeout)
+        seconds = time.time() - start
+        print(f"unit {unit}: shared build of {len(group)} rows and unmutated run: {baseline} in {seconds:.0f} s",
+              flush=True)
+        if baseline != "survived":
+            # The testbench must pass with no row selected
+            print(f"unit {unit}: the unmutated run did not pass, so its rows are run on their own", flush=True)
+            alone += group
+            continue
+        for row in group:
+            start = time.time()
+            outcome = run_unit(row, copy, build, args.timeout, select=int(row["id"]))
+            results[row["id"]] = outcome
+            times[row["id"]] = f"{seconds / len(group):.0f} s build share, {time.time() - start:.0f} s test"
+            print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {outcome} "
+                  f"({times[row['id']]})", flush=True)
+    return alone
 
 
 def prove_equivalent(row, copy, build, timeout):
@@ -205,6 +416,7 @@ class TopBench:
         self.make_flags = args.model_makeflags
         self.verilator_flags = args.verilator_flags
         self.build_jobs = args.build_jobs
+        self.channel_build = os.path.abspath(args.channel_build) if args.channel_build else self.build
         self.env = dict(os.environ)
         if "OBJCACHE=ccache" in self.make_flags.split():
             self.env.setdefault("CCACHE_DIR", os.path.join(root, "ccache"))
@@ -218,7 +430,8 @@ class TopBench:
 
     def make_channels(self):
         log_path = os.path.join(self.work, "channels.log")
-        status = run_logged(f"make -C dv channels BUILD_DIR={self.build} CHANNEL_JOBS=2", self.copy, log_path,
+        # The channels come from the scripts only, so an up-to-date folder of the tests is taken as it is
+        status = run_logged(f"make -C dv channels BUILD_DIR={self.channel_build} CHANNEL_JOBS=2", REPO, log_path,
                             self.build_timeout, self.env)
         return status == 0
 
@@ -240,14 +453,14 @@ class TopBench:
     def keep_binary(self, target):
         shutil.copy2(os.path.join(self.build, "obj", "Vbgt_tb_top"), target)
 
-    def run_test(self, name, binary, folder):
+    def run_test(self, name, binary, folder, plusargs=""):
         listing = os.path.join(folder, f"{name}.txt")
         with open(listing, "w") as handle:
             handle.write(f"{name} {seed_of(self.copy, name)}\n")
         log_path = os.path.join(folder, f"{name}.run.log")
         command = f"python3 dv/scripts/bgt_run_tests.py --binary {binary} --list {listing} --known /dev/null " \
                   f"--jobs 1 --log-dir {folder}/logs --timeout {self.timeout} " \
-                  f"+CHANNEL_DIR={self.build}/channels"
+                  f"+CHANNEL_DIR={self.channel_build}/channels {plusargs}"
         start = time.time()
         status = run_logged(command, REPO, log_path, self.timeout * 2)
         seconds = time.time() - start
@@ -287,6 +500,8 @@ def run(args):
         rows = [by_id[int(item)] for item in args.ids.split(",") if int(item) in by_id]
     if args.unit_only:
         rows = [row for row in rows if row["test"].startswith("unit:")]
+    if args.top_only:
+        rows = [row for row in rows if row["test"].startswith("top:")]
     root = os.path.abspath(args.build_dir)
     os.makedirs(root, exist_ok=True)
     print(f"mutants: running {len(rows)} rows of {args.table} in {root}", flush=True)
@@ -299,8 +514,14 @@ def run(args):
         print(f"mutant {row['id']} {row['file']}:{row['line']}: waived, {row['test'].split(':', 1)[1]}",
               flush=True)
 
-    # Unit and eqy rows, each in its own copy
-    for row in [row for row in rows if row["test"].split(":", 1)[0] in ("unit", "eqy")]:
+    # Unit rows share a build per testbench, and eqy rows and the rest take a copy each
+    own_copy = [row for row in rows if row["test"].startswith("eqy:")]
+    unit_rows = [row for row in rows if row["test"].startswith("unit:")]
+    if args.shared and unit_rows:
+        own_copy += run_unit_shared(args, root, unit_rows, results, times)
+    else:
+        own_copy += unit_rows
+    for row in own_copy:
         build = os.path.join(root, row["id"])
         copy = os.path.join(build, "repo")
         shutil.rmtree(build, ignore_errors=True)
@@ -331,6 +552,41 @@ def run(args):
     return 0 if other == 0 else 1
 
 
+def run_baseline(args, bench, rows, binary, folder):
+    # Check that every catching test passes on the unmutated design
+    tests = sorted({row["test"].split(":", 1)[1] for row in rows})
+    good = set()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.test_jobs) as pool:
+        futures = {pool.submit(bench.run_test, name, binary, folder): name for name in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test_outcome, seconds = future.result()
+            print(f"baseline: {futures[future]} {test_outcome} in {seconds:.0f} s", flush=True)
+            if test_outcome == "passed":
+                good.add(futures[future])
+    return good
+
+
+def run_shared_rows(args, bench, root, rows, results, times, build_seconds, binary, good):
+    # Run each row's test on the shared binary with the row selected
+    def one(row):
+        name = row["test"].split(":", 1)[1]
+        folder = os.path.join(root, row["id"])
+        shutil.rmtree(folder, ignore_errors=True)
+        os.makedirs(folder)
+        if name not in good:
+            return row, "test fails unmutated", 0.0
+        test_outcome, seconds = bench.run_test(name, binary, folder, f"+{SCHEMA_PLUSARG}={row['id']}")
+        return row, {"passed": "survived", "failed": "killed"}.get(test_outcome, test_outcome), seconds
+
+    share = build_seconds / max(len(rows), 1)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.test_jobs) as pool:
+        for row, outcome, seconds in pool.map(one, rows):
+            results[row["id"]] = outcome
+            times[row["id"]] = f"{share:.0f} s build share, {seconds:.0f} s test"
+            print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {outcome} "
+                  f"({times[row['id']]})", flush=True)
+
+
 def run_top_rows(args, root, rows, results, times):
     bench = TopBench(args, root)
     if "OBJCACHE=ccache" in bench.make_flags.split() and not shutil.which("ccache"):
@@ -339,31 +595,35 @@ def run_top_rows(args, root, rows, results, times):
             results[row["id"]], times[row["id"]] = "no build", "0 s"
         return
 
-    # Check that every catching test passes on the unmutated design
+    # Put the rows that can be selected at run time into one shared copy
     bench.refresh()
-    tests = sorted({row["test"].split(":", 1)[1] for row in rows})
+    alone = rows
+    if args.shared:
+        alone = build_schema(bench.copy, rows)
+    shared = [row for row in rows if row not in alone]
     baseline = os.path.join(root, "baseline")
     shutil.rmtree(baseline, ignore_errors=True)
     os.makedirs(baseline)
     print("mutants: generating the channels", flush=True)
     channels_made = bench.make_channels()
-    outcome, _ = build_top(bench, "baseline", os.path.join(baseline, "build.log"))
+    label = f"shared build of {len(shared)} rows" if shared else "baseline"
+    outcome, build_seconds = build_top(bench, label, os.path.join(baseline, "build.log"))
     good = set()
+    binary = os.path.join(baseline, "Vbgt_tb_top")
     if channels_made and outcome == "built":
-        bench.keep_binary(os.path.join(baseline, "Vbgt_tb_top"))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.test_jobs) as pool:
-            futures = {pool.submit(bench.run_test, name, os.path.join(baseline, "Vbgt_tb_top"), baseline): name
-                       for name in tests}
-            for future in concurrent.futures.as_completed(futures):
-                test_outcome, seconds = future.result()
-                print(f"baseline: {futures[future]} {test_outcome} in {seconds:.0f} s", flush=True)
-                if test_outcome == "passed":
-                    good.add(futures[future])
+        # With no row selected the shared copy is the unmutated design
+        bench.keep_binary(binary)
+        good = run_baseline(args, bench, rows, binary, baseline)
     else:
         print(f"baseline: channels {'made' if channels_made else 'failed'}, build {outcome}", flush=True)
+        if shared:
+            print("mutants: the shared build failed, so every row is built on its own", flush=True)
+            alone, shared = rows, []
+    if shared:
+        run_shared_rows(args, bench, root, shared, results, times, build_seconds, binary, good)
 
-    # Build and test each row in turn
-    for row in rows:
+    # Build and test each remaining row in turn
+    for row in alone:
         name = row["test"].split(":", 1)[1]
         folder = os.path.join(root, row["id"])
         shutil.rmtree(folder, ignore_errors=True)
@@ -378,10 +638,10 @@ def run_top_rows(args, root, rows, results, times):
             continue
         outcome, build_seconds = build_top(bench, f"mutant {row['id']}", os.path.join(folder, "build.log"))
         if outcome == "built":
-            binary = os.path.join(folder, "Vbgt_tb_top")
-            bench.keep_binary(binary)
-            test_outcome, seconds = bench.run_test(name, binary, folder)
-            os.remove(binary)
+            row_binary = os.path.join(folder, "Vbgt_tb_top")
+            bench.keep_binary(row_binary)
+            test_outcome, seconds = bench.run_test(name, row_binary, folder)
+            os.remove(row_binary)
             outcome = {"passed": "survived", "failed": "killed"}.get(test_outcome, test_outcome)
             times[row["id"]] = f"{build_seconds:.0f} s build, {seconds:.0f} s test"
         else:
@@ -403,6 +663,10 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--unit-only", action="store_true")
+    run_parser.add_argument("--top-only", action="store_true")
+    run_parser.add_argument("--channel-build", default="", help="build folder whose channels the tests use")
+    run_parser.add_argument("--shared", action="store_true",
+                            help="build the top-level rows once, each selected at run time")
     run_parser.add_argument("--build-dir", default=os.path.join(REPO, "build", "mutants"))
     run_parser.add_argument("--build-timeout", type=int, default=5400)
     run_parser.add_argument("--build-jobs", type=int, default=2)
