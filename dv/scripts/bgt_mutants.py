@@ -381,7 +381,10 @@ def prove_equivalent(row, copy, build, timeout):
     config = os.path.join(build, "equiv.eqy")
     with open(config, "w") as handle:
         for side, tree in (("gold", REPO), ("gate", copy)):
-            handle.write(f"[{side}]\nread_slang -D SYNTHESIS --top {module} -F {tree}/rtl/top/bgt_top.f\n"
+            # A wrapper in dv/mutants can set a module's parameters as its parent does
+            wrapper = os.path.join(tree, "dv", "mutants", f"{module}.sv")
+            extra = f" {wrapper}" if os.path.exists(wrapper) else ""
+            handle.write(f"[{side}]\nread_slang -D SYNTHESIS --top {module} -F {tree}/rtl/top/bgt_top.f{extra}\n"
                          f"prep -top {module}\n\n")
         handle.write("[strategy sat]\nuse sat\ndepth 10\n")
     log_path = os.path.join(build, "run.log")
