@@ -957,6 +957,7 @@ package bgt_tests_pkg;
       "reg_map": test_reg_map(env);
       "reg_header": test_reg_header(env);
       "counter_events": test_counter_events(env);
+      "ffe_saturation": test_ffe_saturation(env);
       "reset_roles": test_reset_roles(env);
       "phase_illegal": test_phase_illegal(env);
       "phase_orders": test_phase_orders(env);

@@ -918,6 +918,57 @@
     env.adc_mode = ADC_ZERO;
   endtask
 
+  // FFE output at and past both rails. Every tap holds 1.0 and the ADC a constant of 256, so the FFE
+  // sum is exactly 2**24 and the output equals the used gain word, which sets the output of each pair
+  // to one chosen value on either side of each rail.
+  task automatic test_ffe_saturation(bgt_tb_env env);
+    localparam int TAP_ONE_STORED = 1 << (FFE_USED_FRAC + FFE_DROP);
+    localparam int RUN_CYCLES = 64;
+    adc_override adc;
+    int gains[2][NUM_PAIRS];
+    bit saturates[2][NUM_PAIRS];
+    int unsigned value;
+    adc = new(env);
+    fork
+      adc.run();
+    join_none
+    env.adc_mode = ADC_ZERO;
+    env.tx_mode = TX_PAM5;
+    env.ctl_phase = int'(PHASE_DATA);
+    env.reset_dut(6);
+    software_control(env);
+    for (int pair = 0; pair < NUM_PAIRS; pair++)
+      for (int tap = 0; tap < FFE_TAPS; tap++) env.load_coef(2, pair, 0, tap, TAP_ONE_STORED);
+
+    // Outputs of 32767, 32768, 32766 and 32769, then -32767, -32768, -32769 and -40000
+    gains = '{'{32767, 32768, 32766, 32769}, '{32767, 32768, 32769, 40000}};
+    saturates = '{'{1'b0, 1'b1, 1'b0, 1'b1}, '{1'b0, 1'b0, 1'b1, 1'b1}};
+    adc.set_all(OVERRIDE_CONSTANT);
+    for (int side = 0; side < 2; side++) begin
+      adc.constant = (side == 0) ? 256 : -256;
+      env.note($sformatf("constant ADC sample %0d, FFE outputs %0d to %0d", adc.constant,
+                         (side == 0) ? gains[side][2] : -gains[side][3],
+                         (side == 0) ? gains[side][3] : -gains[side][0]));
+      for (int pair = 0; pair < NUM_PAIRS; pair++)
+        env.load_coef(4, pair, 0, 0, gains[side][pair] << GAIN_DROP);
+      env.cycles(40);
+
+      // Clear every counter, run, and read them back
+      for (int pair = 0; pair < NUM_PAIRS; pair++) env.write_reg(REG_CNT_FFE_SAT + 4 * pair, 0);
+      env.cycles(RUN_CYCLES);
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        report_counter(env, $sformatf("CNT_FFE_SAT[%0d]", pair), REG_CNT_FFE_SAT + 4 * pair, value);
+        if (saturates[side][pair])
+          env.check(value >= 2 * RUN_CYCLES, $sformatf(
+                    "CNT_FFE_SAT[%0d] reads %0d with the output past the rail", pair, value));
+        else
+          env.check(value == 0, $sformatf(
+                    "CNT_FFE_SAT[%0d] reads %0d with the output inside the rails", pair, value));
+      end
+    end
+    adc.set_all(OVERRIDE_OFF);
+  endtask
+
   // Reset in traffic for both roles under the schedule, outputs in reset, first access in cycle 0
   task automatic test_reset_roles(bgt_tb_env env);
     adc_override adc;
