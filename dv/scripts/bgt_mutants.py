@@ -600,9 +600,12 @@ def run_top_rows(args, root, rows, results, times):
 
     # Put the rows that can be selected at run time into one shared copy
     bench.refresh()
+    # Every top-level row of the table goes into the copy, so that one binary serves any selection
     alone = rows
     if args.shared:
-        alone = build_schema(bench.copy, rows)
+        every = [row for row in read_table(args.table) if row["test"].startswith("top:")]
+        left_out = build_schema(bench.copy, every)
+        alone = [row for row in rows if row["id"] in {other["id"] for other in left_out}]
     shared = [row for row in rows if row not in alone]
     baseline = os.path.join(root, "baseline")
     shutil.rmtree(baseline, ignore_errors=True)
