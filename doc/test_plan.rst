@@ -219,6 +219,11 @@ Register, reset and rule tests
    * - ``counter_events``
      - every new counter driven by its own event and read, a clear meeting an
        event in one cycle
+   * - ``ffe_saturation``
+     - every FFE tap at 1.0 and a constant ADC sample of +256 and then -256, so
+       that the gain trim sets each pair's FFE output to exactly 32767, 32768,
+       32766 or 32769 and then -32767, -32768, -32769 or -40000: CNT_FFE_SAT
+       counts every symbol past a rail and none at or inside it
    * - ``reset_roles``
      - reset in mid-cycle for both roles, the outputs in reset, a transfer in
        the first cycle after reset
