@@ -143,8 +143,9 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS ?=
 MUTANT_RUN := python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
-# Top-level rows share one build at -O0, each selected at run time
-# The killing tests run for seconds, so a C++ build without optimisation is the cheaper side.
+# Rows of one testbench share one build, each selected at run time
+# The top-level copy is compiled at -O0, because its killing tests run for seconds and the build
+# dominates.
 MUTANT_SHARED := --shared --verilator-flags '' --channel-build $(BUILD_ABS)/top \
   --model-makeflags 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
 
@@ -152,7 +153,7 @@ mutants:
 	@$(MUTANT_RUN) $(MUTANT_SHARED) --build-dir $(BUILD_ABS)/mutants
 
 mutants_unit:
-	@$(MUTANT_RUN) --unit-only --build-dir $(BUILD_ABS)/mutants_unit
+	@$(MUTANT_RUN) $(MUTANT_SHARED) --unit-only --build-dir $(BUILD_ABS)/mutants_unit
 
 mutants_top:
 	@$(MUTANT_RUN) $(MUTANT_SHARED) --top-only --build-dir $(BUILD_ABS)/mutants_top

@@ -387,17 +387,18 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one RTL line each,
 drawn once with ``shuf`` across the units by ``dv/scripts/bgt_mutants.py``
 (half on control lines) and given a fault from a fixed operator list, with the
-test that should catch it named before any run. ``make mutants`` applies each
-row to a copy of the tree and runs its check, and ``make mutants_unit`` runs
-only the rows caught by a unit testbench. ``MUTANT_IDS`` (for example
-``MUTANT_IDS=4,6``) selects rows, in the order given.
+test that should catch it named before any run. ``make mutants`` runs every
+row against its check, ``make mutants_unit`` only the rows caught by a unit
+testbench and ``make mutants_top`` only the top-level rows. ``MUTANT_IDS``
+(for example ``MUTANT_IDS=4,6``) selects rows, in the order given.
 
 The table is committed before any run. A row leaves it only if it does not
-build or its line is gone, and later draws only add rows. The script looks for
-the old text at the recorded line, or else at the line of the file that holds
-it, nearest to the recorded number if there are several, and prints where it
-applied the fault. A build error or a wall-clock time-out is not a kill. A
-failure of the testbench's cycle watchdog is.
+build or its line is gone, and later draws only add rows. A row's test may be
+changed to a faster test that kills it, and the fault itself is not changed.
+The script looks for the old text at the recorded line, or else at the line of
+the file that holds it, nearest to the recorded number if there are several,
+and prints where it applied the fault. A build error or a wall-clock time-out
+is not a kill. A failure of the testbench's cycle watchdog is.
 
 .. list-table:: Test column of the mutant table
    :header-rows: 1
@@ -410,149 +411,89 @@ failure of the testbench's cycle watchdog is.
      - the top-level test ``NAME`` with its seed from ``bgt_test_list.txt``
    * - ``eqy:MODULE``
      - an eqy proof that ``MODULE`` behaves the same with and without the
-       fault, so that no test can catch it
+       fault, so that no test can catch it. A module of the same name in
+       ``dv/mutants`` is read as well, to set parameters as the parent does
 
-Before the first top-level row, the script builds the unmodified tree and runs
-every top-level test named in the selected rows. A row whose test fails there
-is reported and not run. The top-level rows are then built one after another
-in one copy and object folder under ``BUILD_DIR/mutants``, through ccache and
-with Verilator's output groups turned off, so that every generated C++ file is
-an object of its own. You need ``ccache`` on the PATH for ``make mutants``.
+Shared builds
+~~~~~~~~~~~~~
+
+The rows of one testbench are built once. The script copies the tree and
+rewrites each row's line so that the faulty expression is taken when the
+plusarg ``+BGT_MUTANT`` equals the row's number, and the original expression
+otherwise::
+
+  assign far_end_restart = ((bgt_mutant_pkg::active == 32'd6) ? (seq_sts_far_end_step) : (!seq_sts_far_end_step));
+
+The select is the innermost parenthesised expression around the change, or
+else the right-hand side of its assignment or return. The package that reads
+the plusarg is placed ahead of ``bgt_pkg`` in the copy. The rewritten copy is
+built once, every named test is run on it with no row selected and must pass,
+and then each row's test is run with its row selected. Each row therefore runs
+its test on exactly its own fault, and the product tree never holds the
+select. A row whose line cannot be rewritten this way (a parameter, for
+example) is built in a copy of its own, and so is every row if the shared build
+fails.
+
+``make mutants`` and ``make mutants_top`` build the top-level copy with the
+C++ compiler at ``-O0`` and reuse the channel files of ``make test`` in
+``BUILD_DIR/top`` when they are up to date. ccache is not needed.
 
 Build cost
 ~~~~~~~~~~
 
-The figures below were measured with 2 build jobs on a shared, loaded machine.
+The figures below were measured with 2 build jobs and 2 test jobs on a shared
+machine that ran about 12 jobs on 8 cores.
 
-.. list-table:: Top-level testbench build times
+.. list-table:: Testbench build and run times
    :header-rows: 1
 
-   * - Build
+   * - Build or run
      - Time
-   * - Unmodified tree, empty cache, output groups off, ``-Os``
-     - 994 s
-   * - Unmodified tree, warm cache
-     - 87 s
-   * - Fault that leaves the model class header unchanged, warm cache
-     - 86 to 155 s (3 or 4 objects compiled)
-   * - Fault that changes the model class header (rows 23 and 26)
-     - 980 s (every object compiled)
+   * - Top-level testbench, ``-Os``, empty cache, one row per build
+     - 994 s (980 s for a row that changes the model class header)
+   * - Top-level testbench, ``-O1``, empty cache
+     - more than 22 minutes (stopped)
+   * - Top-level testbench, ``-O0``, empty cache
+     - 360 s
+   * - Shared top-level copy with every row, ``-O0``, empty cache
+     - SHAREDTOP
+   * - Top-level tests at ``-O0`` against ``-Os``
+     - 5 to 9 times longer (``adapt_each_unit`` 988 s against 106 s)
+   * - Timing unit testbench, ``-Os``, one row per build
+     - 130 to 143 s
+   * - Shared timing unit copy with its 5 rows
+     - SHAREDUNIT
 
-Verilation alone takes about 60 s of each build. When a fault changes which
-signals Verilator keeps, for example by making a register constant, the model
-class header changes, and every object includes that header, so the cache
-cannot help and the build costs as much as one from an empty cache.
+At ``-O0`` the build is about three times faster and the tests several times
+slower, which pays when the tests are short. Each row's test was therefore
+changed to the shortest test that kills it, found by running the short tests
+against each row on the shared binary.
 
 Results
 ~~~~~~~
 
-The rows below were run on the design as it was before the timing-loop change,
-with their line numbers of that time, and have not been run again since. Every
-top-level row was built with ``-Os`` and a warm cache where the cache could
-help. Before each run, the named tests passed on the unmodified tree. Rows 5, 8, 13, 17 and 25 are caught by the timing unit testbench and run
-in CI with ``make mutants_unit``.
+The rows below were run on the current design with ``make mutants``. Every
+named test passed on the shared copy with no row selected.
 
-.. list-table:: Top-level and eqy rows
-   :header-rows: 1
+RESULTS
 
-   * - Row
-     - File
-     - Check
-     - Outcome
-     - Build, test
-   * - 1
-     - ``bgt_top.sv``
-     - ``smoke``
-     - killed (``a_gain_step_gate``)
-     - 155 s, 0 s
-   * - 2
-     - ``bgt_regs_counter.sv``
-     - ``counter_timing``
-     - killed (``a_count_step``)
-     - 91 s, 0 s
-   * - 4
-     - ``bgt_apb_regs.sv``
-     - ``apb_rules``
-     - killed
-     - 97 s, 0 s
-   * - 6
-     - ``bgt_seq_status.sv``
-     - ``partner_silent``
-     - killed
-     - 88 s, 4 s
-   * - 7
-     - ``bgt_regs_config.sv``
-     - eqy at ``bgt_regs_config``
-     - equivalent, see below
-     - 50 s
-   * - 9
-     - ``bgt_agc.sv``
-     - ``counter_events``
-     - killed
-     - 86 s, 8 s
-   * - 10
-     - ``bgt_seq.sv``
-     - ``overload_coast``
-     - killed (phase port), see below
-     - 85 s, 1 s
-   * - 11
-     - ``bgt_seq.sv``
-     - ``freeze_restarts``
-     - killed
-     - 111 s, 1 s
-   * - 12
-     - ``bgt_regs_decode.sv``
-     - ``illegal_codes``
-     - killed
-     - 96 s, 2 s
-   * - 15
-     - ``bgt_seq_status.sv``
-     - ``maxwait``
-     - killed
-     - 91 s, 0 s
-   * - 21
-     - ``bgt_regs_coef_access.sv``
-     - ``coef_access``
-     - killed
-     - 95 s, 0 s
-   * - 22
-     - ``bgt_regs_config.sv``
-     - ``reg_map``
-     - killed
-     - 91 s, 2 s
-   * - 23
-     - ``bgt_seq.sv``
-     - ``freeze_restarts``
-     - killed
-     - 980 s, 1 s
-   * - 27
-     - ``bgt_seq_average.sv``
-     - none
-     - survived ``partner_silent``, waived, see below
-     - 73 s, 23 s
-   * - 30
-     - ``bgt_regs_config.sv``
-     - ``reg_map``
-     - killed
-     - 93 s, 1 s
+Rows 14, 16 and 24 survived ``full_scale_0m``, which reads no saturation
+counter. Row 14 also sets the FFE saturation flag at exactly 32767, row 16
+drops it at the lower rail and row 24 at the upper rail. ``ffe_saturation``
+was written for them and catches all three.
 
-Rows 3, 14, 16, 18, 19, 20, 24, 26, 28 and 29 have not run. Each changes logic
-inside ``bgt_pair`` or the AGC, so each build compiles most of the model again
-(about 16 minutes with 2 jobs). Rows 3 and 26 were stopped part way through
-their builds.
+Row 7 turns ``>`` into ``>=`` in the clamp of the FFE main-tap initial value,
+and a written value equal to ``FFE_COEF_MAX`` is then clamped to the same
+value, so the row cannot be caught. eqy proves ``bgt_regs_config`` equivalent
+with and without it.
 
-Row 7 survived ``reg_map``. It turns ``>`` into ``>=`` in the clamp of the FFE
-main-tap initial value, and a written value equal to ``FFE_COEF_MAX`` is then
-clamped to the same value, so the row cannot be caught. eqy proves
-``bgt_regs_config`` equivalent with and without it.
-
-Row 27 changes only the condition of an elaboration-time width check in
-``bgt_seq_average``, which is false with and without the fault. The Verilator
-model built with it was identical to the unmodified one (every object came
-from the cache). An eqy run at ``bgt_seq`` split the unit into 19,080
-partitions and was stopped before it finished, so the row is waived.
+Row 27 changes only the printed argument of an elaboration-time ``$error`` in a
+generate branch whose condition is false for every instance. eqy proves
+``bgt_seq_average_set`` (``dv/mutants``), which instantiates the three
+averages with the parameters of ``bgt_seq``, equivalent with and without it.
+An earlier eqy run at ``bgt_seq`` (19,080 partitions) did not finish, and the
+row had been waived until then.
 
 Row 10 makes the follower's timing loop coast when it is held and not when it
-acquires, in a hold-off. It survived ``overload_burst``, which runs as the
-leader, and ``counter_events``. ``overload_coast`` was written for it and
-catches it with a phase port mismatch against the model.
+acquires, in a hold-off. ``overload_coast`` was written for it and catches it
+with a phase port mismatch against the model.

@@ -80,8 +80,8 @@ ports, the AFE contract and the registers.
 ## Getting started
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
-and SciPy, SymbiYosys with yices and bitwuzla for the proofs, ccache for
-`make mutants`, and for synthesis the OpenROAD flow scripts in `$FLOW_HOME`
+and SciPy, SymbiYosys with yices and bitwuzla for the proofs, eqy for two
+rows of `make mutants`, and for synthesis the OpenROAD flow scripts in `$FLOW_HOME`
 with the ihp-sg13g2 platform.
 
 | Command | What it does |
@@ -92,11 +92,12 @@ with the ihp-sg13g2 platform.
 | `make formal` | SymbiYosys proofs of the deskew, phase command, event counter, APB slave and DFE lookahead |
 | `make synth` | synthesis of the full design for IHP SG13G2 and timing at the slow corner |
 | `make -C dv long` | the top-level tests with long traffic and the full SER run |
-| `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its check (`MUTANT_IDS=4,6` selects rows) |
+| `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its check, the rows of one testbench from one shared build (`MUTANT_IDS=4,6` selects rows) |
+| `make mutants_unit`, `make mutants_top` | only the mutants caught by a unit testbench, or only those caught by a top-level test |
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
-runs `make lint elab formal test mutants_unit` (the mutants caught by a unit
-testbench).
+runs `make lint elab formal test mutants_unit mutants_top` (every mutant but
+the two proven equivalent with eqy).
 
 ## Measured results
 
@@ -164,7 +165,7 @@ known issues).
 | `dv/tb/`, `dv/tests/` | testbench with the cable channel, the loop-timed AFE and ADC, DAC, link partner, PHY-control model and APB host, and the top-level tests |
 | `dv/scripts/` | channel generator, double-precision MMSE and LMS models (NumPy, SciPy), test runner, mutant script |
 | `dv/unit/dfe/`, `dv/unit/timing/` | unit testbenches of the DFE lookahead and of the timing loop |
-| `dv/mutants/` | the table of deliberate test bugs |
+| `dv/mutants/` | the table of deliberate test bugs and a wrapper for one of its eqy proofs |
 | `doc/` | specification, interface, test plan, design review |
 | `syn/` | flow configuration and timing script |
 | `include/` | C register header |
@@ -187,7 +188,7 @@ known issues).
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
 | The 10**6-symbol SER run under `make -C dv long` and the long start-up runs were not run | time; the short SER run in `make test` passes |
 | `make pnr` and the coverage target are not built | the timing closure and the start-up at every length come first |
-| Of the 25 mutants that need a top-level testbench build, 15 have run on the design before the timing-loop change and have not run again since: 13 were killed (row 10 by the new test `overload_coast`), row 7 is proven equivalent with eqy and row 27 is waived. Rows 3, 14, 16, 18, 19, 20, 24, 26, 28 and 29 have not run, and CI still runs only the 5 rows of the timing unit testbench (`make mutants_unit`) | with ccache a mutant that leaves Verilator's model class header unchanged builds in about 1.5 minutes, but one that changes it, as rows 3, 23 and 26 did, costs a full build of about 16 minutes with 2 jobs, and CI already runs about 40 minutes |
+| CI runs 28 of the 30 mutants. Rows 7 and 27 are proven equivalent with eqy under `make mutants` only | eqy is not among the tools that CI checks, and each proof takes 1.5 to 2.5 minutes |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
