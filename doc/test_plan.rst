@@ -456,13 +456,13 @@ machine that ran about 12 jobs on 8 cores.
    * - Top-level testbench, ``-O0``, empty cache
      - 360 s
    * - Shared top-level copy with every row, ``-O0``, empty cache
-     - SHAREDTOP
+     - 277 s (285 and 335 s in earlier runs)
    * - Top-level tests at ``-O0`` against ``-Os``
-     - 5 to 9 times longer (``adapt_each_unit`` 988 s against 106 s)
+     - 4 to 15 times longer (``adapt_each_unit`` 988 s against 106 s)
    * - Timing unit testbench, ``-Os``, one row per build
      - 130 to 143 s
-   * - Shared timing unit copy with its 5 rows
-     - SHAREDUNIT
+   * - Shared timing unit copy with its 5 rows, with the unmutated run
+     - 124 s
 
 At ``-O0`` the build is about three times faster and the tests several times
 slower, which pays when the tests are short. Each row's test was therefore
@@ -475,7 +475,203 @@ Results
 The rows below were run on the current design with ``make mutants``. Every
 named test passed on the shared copy with no row selected.
 
-RESULTS
+.. list-table:: Mutant results
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Check
+     - Earlier check on this design
+     - Outcome
+     - Test or proof time
+   * - 1
+     - ``bgt_top.sv``
+     - ``smoke``
+     -
+     - killed
+     - 0 s
+   * - 2
+     - ``bgt_regs_counter.sv``
+     - ``smoke``
+     - ``counter_timing``, killed
+     - killed
+     - 1 s
+   * - 3
+     - ``bgt_coef_bank.sv``
+     - ``apb_rules``
+     - ``coef_access``, killed
+     - killed
+     - 4 s
+   * - 4
+     - ``bgt_apb_regs.sv``
+     - ``apb_rules``
+     -
+     - killed
+     - 1 s
+   * - 5
+     - ``bgt_timing.sv``
+     - timing unit testbench
+     -
+     - killed
+     - 0 s
+   * - 6
+     - ``bgt_seq_status.sv``
+     - ``adapt_clamps``
+     - ``partner_silent``, killed
+     - killed
+     - 9 s
+   * - 7
+     - ``bgt_regs_config.sv``
+     - eqy at ``bgt_regs_config``
+     -
+     - equivalent
+     - 46 s
+   * - 8
+     - ``bgt_timing.sv``
+     - timing unit testbench
+     -
+     - killed
+     - 0 s
+   * - 9
+     - ``bgt_agc.sv``
+     - ``reg_map``
+     - ``counter_events``, killed
+     - killed
+     - 19 s
+   * - 10
+     - ``bgt_seq.sv``
+     - ``overload_coast``
+     -
+     - killed
+     - 4 s
+   * - 11
+     - ``bgt_seq.sv``
+     - ``illegal_codes``
+     - ``freeze_restarts``, killed
+     - killed
+     - 2 s
+   * - 12
+     - ``bgt_regs_decode.sv``
+     - ``illegal_codes``
+     -
+     - killed
+     - 9 s
+   * - 13
+     - ``bgt_timing.sv``
+     - timing unit testbench
+     -
+     - killed
+     - 0 s
+   * - 14
+     - ``bgt_ffe.sv``
+     - ``ffe_saturation``
+     - ``full_scale_0m``, survived
+     - killed
+     - 4 s
+   * - 15
+     - ``bgt_seq_status.sv``
+     - ``illegal_codes``
+     - ``maxwait``, killed
+     - killed
+     - 1 s
+   * - 16
+     - ``bgt_ffe.sv``
+     - ``ffe_saturation``
+     - ``full_scale_0m``, survived
+     - killed
+     - 5 s
+   * - 17
+     - ``bgt_timing.sv``
+     - timing unit testbench
+     -
+     - killed
+     - 0 s
+   * - 18
+     - ``bgt_round_even.sv``
+     - ``adapt_clamps``
+     - ``adapt_each_unit``, stopped after about 6 minutes of its 16 without a failure
+     - killed
+     - 7 s
+   * - 19
+     - ``bgt_ffe_update.sv``
+     - ``adapt_clamps``
+     -
+     - killed
+     - 4 s
+   * - 20
+     - ``bgt_dfe_lms.sv``
+     - ``adapt_clamps``
+     -
+     - killed
+     - 14 s
+   * - 21
+     - ``bgt_regs_coef_access.sv``
+     - ``apb_rules``
+     - ``coef_access``, killed
+     - killed
+     - 2 s
+   * - 22
+     - ``bgt_regs_config.sv``
+     - ``reg_map``
+     -
+     - killed
+     - 8 s
+   * - 23
+     - ``bgt_seq.sv``
+     - ``illegal_codes``
+     - ``freeze_restarts``, killed
+     - killed
+     - 1 s
+   * - 24
+     - ``bgt_ffe.sv``
+     - ``ffe_saturation``
+     - ``full_scale_0m``, survived
+     - killed
+     - 4 s
+   * - 25
+     - ``bgt_timing.sv``
+     - timing unit testbench
+     -
+     - killed
+     - 0 s
+   * - 26
+     - ``bgt_agc.sv``
+     - ``maxwait``
+     - ``partner_silent``, stopped before its end
+     - killed
+     - 19 s
+   * - 27
+     - ``bgt_seq_average.sv``
+     - eqy at ``bgt_seq_average_set``
+     - waived
+     - equivalent
+     - 49 s
+   * - 28
+     - ``bgt_round_even.sv``
+     - ``reg_map``
+     - ``adapt_each_unit``, not run
+     - killed
+     - 20 s
+   * - 29
+     - ``bgt_ffe_lms.sv``
+     - ``reg_map``
+     - ``partner_silent``, not run
+     - killed
+     - 21 s
+   * - 30
+     - ``bgt_regs_config.sv``
+     - ``reg_map``
+     -
+     - killed
+     - 8 s
+
+The total of ``make mutants`` was 686 s: 124 s for the timing unit rows, 95 s
+for the two eqy proofs and 467 s for the top-level rows (277 s build, about
+90 s for the eight named tests with no row selected, about 85 s for the 23
+rows, on 2 test jobs). The top-level test times are at ``-O0``. The earlier
+checks ran on the same design and shared binary before the fastest killing
+test was chosen. Row 18 was not left to finish ``adapt_each_unit``, which takes
+about 16 minutes at ``-O0``, so that run says nothing about it.
 
 Rows 14, 16 and 24 survived ``full_scale_0m``, which reads no saturation
 counter. Row 14 also sets the FFE saturation flag at exactly 32767, row 16

@@ -80,8 +80,8 @@ ports, the AFE contract and the registers.
 ## Getting started
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
-and SciPy, SymbiYosys with yices and bitwuzla for the proofs, eqy for two
-rows of `make mutants`, and for synthesis the OpenROAD flow scripts in `$FLOW_HOME`
+and SciPy, SymbiYosys with yices and bitwuzla for the proofs, eqy for two rows
+of `make mutants`, and for synthesis the OpenROAD flow scripts in `$FLOW_HOME`
 with the ihp-sg13g2 platform.
 
 | Command | What it does |
@@ -126,6 +126,7 @@ The figures come from one `make test` run of the current design (seeds of
 | The same, loop-timed follower at 50 m, partner at -150 ppm, measured at the second OK | at most 300,000 symbols | 49,196 symbols, then 16,000 symbols of DATA with no decision error, 1 forward and 9 backward wraps absorbed | `make test` (`startup_follower_50m`) |
 | The same, follower at 0 m near full scale, partner at +150 ppm | at most 300,000 symbols | 47,332 symbols, 30.2 to 35.8 dB in DATA, 16 forward and 9 backward wraps | `make test` (`full_scale_startup_follower`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
+| Deliberate test bugs of `dv/mutants/mutants.tsv` caught | every row killed or proven equivalent, at most two waived | 28 of 30 killed, rows 7 and 27 proven equivalent with eqy, none waived, in 686 s | `make mutants` |
 
 The 10**6-symbol SER run, the start-up of the follower at 0 m (nominal level)
 and 100 m and of the leader at 100 m, and the steady-state SNR against the
@@ -188,7 +189,7 @@ known issues).
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
 | The 10**6-symbol SER run under `make -C dv long` and the long start-up runs were not run | time; the short SER run in `make test` passes |
 | `make pnr` and the coverage target are not built | the timing closure and the start-up at every length come first |
-| CI runs 28 of the 30 mutants. Rows 7 and 27 are proven equivalent with eqy under `make mutants` only | eqy is not among the tools that CI checks, and each proof takes 1.5 to 2.5 minutes |
+| CI runs 28 of the 30 mutants. Rows 7 and 27 are proven equivalent with eqy under `make mutants` only | eqy is not among the tools that CI checks; each proof took 46 to 49 s in the last run |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
