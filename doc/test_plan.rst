@@ -464,6 +464,11 @@ machine that ran about 12 jobs on 8 cores.
    * - Shared timing unit copy with its 5 rows, with the unmutated run
      - 124 s
 
+CI runs ``make mutants_unit`` and ``make mutants_top``. From an empty build
+folder, with the channel files of ``make test`` present, they took 134 s and
+493 s (291 s of it the build), against about 690 s for the five unit rows when
+each was built on its own. A full ``.ci/run`` on a clean clone was not timed.
+
 At ``-O0`` the build is about three times faster and the tests several times
 slower, which pays when the tests are short. Each row's test was therefore
 changed to the shortest test that kills it, found by running the short tests
