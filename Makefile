@@ -138,7 +138,7 @@ FORMAL_JOBS ?= 2
 formal:
 	@python3 dv/scripts/bgt_formal.py --build $(BUILD_ABS)/formal --jobs $(FORMAL_JOBS)
 
-# Mutants: every row, or the rows caught by a unit testbench
+# Mutants: every row, the rows of the unit testbenches or the top-level rows
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS ?=
 MUTANT_RUN := python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
