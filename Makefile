@@ -56,7 +56,7 @@ SYN_NETLISTS = $(foreach block,$(SYN_BLOCKS),$(call syn_netlist,$(block)))
 SYN_SLOW_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYN_LEFS = $(addprefix $(FLOW_HOME)/platforms/ihp-sg13g2/lef/,sg13g2_tech.lef sg13g2_stdcell.lef)
 
-.PHONY: all lint elab test formal mutants mutants_unit synth clean
+.PHONY: all lint elab test formal mutants mutants_unit mutants_top synth clean
 
 all: lint elab test
 
@@ -138,17 +138,25 @@ FORMAL_JOBS ?= 2
 formal:
 	@python3 dv/scripts/bgt_formal.py --build $(BUILD_ABS)/formal --jobs $(FORMAL_JOBS)
 
-# Mutants: every row, or the rows caught by a unit testbench
+# Mutants: every row, the rows of the unit testbenches or the top-level rows
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS ?=
-MUTANT_RUN := python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) --build-dir $(BUILD_ABS)/mutants
+MUTANT_RUN := python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+# Rows of one testbench share one build, each selected at run time
+# The top-level copy is compiled at -O0, because its killing tests run for seconds and the build
+# dominates.
+MUTANT_SHARED := --shared --verilator-flags '' --channel-build $(BUILD_ABS)/top \
+  --model-makeflags 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
 
 mutants:
-	@command -v ccache > /dev/null || { echo "mutants: ccache not on PATH"; echo "0 passed, 1 failed"; exit 1; }
-	@$(MUTANT_RUN) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+	@$(MUTANT_RUN) $(MUTANT_SHARED) --build-dir $(BUILD_ABS)/mutants
 
 mutants_unit:
-	@$(MUTANT_RUN) --unit-only
+	@$(MUTANT_RUN) $(MUTANT_SHARED) --unit-only --build-dir $(BUILD_ABS)/mutants_unit
+
+mutants_top:
+	@$(MUTANT_RUN) $(MUTANT_SHARED) --top-only --build-dir $(BUILD_ABS)/mutants_top
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
