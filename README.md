@@ -96,8 +96,8 @@ with the ihp-sg13g2 platform.
 | `make mutants_unit`, `make mutants_top` | only the mutants caught by a unit testbench, or only those caught by a top-level test |
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
-runs `make lint elab formal test mutants_unit mutants_top` (every mutant but
-the two proven equivalent with eqy).
+runs `make lint elab formal test mutants`, so every row of the mutant table,
+the two eqy proofs included, runs in CI.
 
 ## Measured results
 
@@ -199,7 +199,6 @@ known issues).
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs have not | time |
 | `make pnr` and the coverage target are not built | the timing closure and the start-up at every length come first |
-| CI runs 28 of the 30 mutants. Rows 7 and 27 are proven equivalent with eqy under `make mutants` only | eqy is not among the tools that CI checks. Each proof took 46 to 49 s in the last run |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
