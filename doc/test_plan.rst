@@ -150,9 +150,11 @@ These tests run the block under the sequencer, with the testbench's PHY-control
 model advancing both ends only on Loc_rcvr_status and the partner's own receiver
 model. The AFE model samples the far-end waveform at the physical time of each
 sample, so the follower runs loop-timed against a partner whose clock differs by
-up to 150 ppm, and it checks every interpolator step. The target tests run the
-reset schedule. The others halve the step durations by register and say so in
-their printout.
+up to 150 ppm, and it checks every interpolator step. The target tests and the
+tests whose names end in ``_50m`` or ``_full_scale`` run the reset schedule.
+The others halve the step durations by register and say so in their printout.
+The ``_50m`` tests start the follower at 50 m with the partner at -150 ppm, and
+the ``_full_scale`` tests start at 0 m as ``full_scale_startup_follower`` does.
 
 .. list-table:: Start-up tests
    :header-rows: 1
@@ -173,14 +175,32 @@ their printout.
      - follower in DATA at +150 and then -150 ppm, decisions at constant
        latency across every wrap, CNT_SLIP_FWD and CNT_SLIP_BACK equal to the
        wraps of the command and of the interpolator
+   * - ``phase_wraps_50m``, ``phase_wraps_full_scale``
+     - the same at the start's clock offset and then at the opposite one, and
+       every wrap recorded in the cycle in which the interpolator crosses it:
+       code 127 or 0 in both samples of the cycle before, the other code in
+       both samples of the wrap cycle, and the decisions of the samples from
+       10 cycles before to 63 cycles after it checked with none wrong. The
+       number of recorded wraps must equal the interpolator's in each
+       direction.
    * - ``data_transition``
-     - the follower's command moves by at most 4 codes at the change to DATA
-       and the status stays OK
+     - the follower's command moves by at most 4 codes in the 4,096 cycles
+       after the change to DATA and the status stays OK (partner at 0 ppm)
+   * - ``data_transition_50m``, ``data_transition_full_scale``
+     - the same with the partner at -150 and +150 ppm, the command taken
+       against the line that the partner's clock gives through its value at
+       the change (0.0384 code per cycle at 150 ppm)
    * - ``role_change``
      - role changes both ways, also on the edge that leaves IDLE, followed by
        retraining
+   * - ``role_change_full_scale``
+     - the same from the leader start at 0 m near full scale, with the partner
+       at +150 ppm while the block follows
    * - ``follower_reset``
      - reset of the follower in DATA, every command step checked, retraining
+   * - ``follower_reset_50m``
+     - the same from the 50 m start, with the first register write after the
+       reset completing in cycle 0
    * - ``afe_loop_model``
      - the testbench's own AFE model with the phase steered by register at
        +150 and -150 ppm

@@ -522,12 +522,16 @@
     env.note("adaptation is enabled for a pair in its hold-off; a firing assertion stops the run");
   endtask
 
+  task automatic write_full_scale_band(bgt_tb_env env);
+    env.write_reg(ADDR_AGC_BAND, (FULL_SCALE_BAND_HIGH << 16) | FULL_SCALE_BAND_LOW);
+  endtask
+
   // Start-up at 0 m with the echo 12 dB down and the gain loop aiming near full scale
   task automatic full_scale_setup(bgt_tb_env env, bit leader, real ppm);
     env.channel.echo_scale = FULL_SCALE_ECHO_SCALE;
     env.phy.idle_cycles = CORNER_IDLE_CYCLES;
     startup_setup(env, "0m", leader, ppm, 1'b0);
-    env.write_reg(ADDR_AGC_BAND, (FULL_SCALE_BAND_HIGH << 16) | FULL_SCALE_BAND_LOW);
+    write_full_scale_band(env);
     env.note($sformatf("echo and NEXT scaled by %0.2f; gain-loop band %0d to %0d of 512",
                        FULL_SCALE_ECHO_SCALE, FULL_SCALE_BAND_LOW, FULL_SCALE_BAND_HIGH));
     for (int pair = 0; pair < NUM_PAIRS; pair++)

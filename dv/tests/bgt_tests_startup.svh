@@ -12,6 +12,17 @@
   localparam int ALIGN_SEARCH_CYCLES = 1024;
   localparam real FOLLOWER_PPM = 150.0;
   localparam string STARTUP_SNR_METRIC = "snr_lms_db";
+  localparam int WRAP_WINDOW_CYCLES = 64;
+
+  // One wrap of the interpolator and the decisions checked across it
+  typedef struct {
+    longint cycle;
+    bit forward;
+    int code_before;
+    int code_after;
+    longint checks;
+    int errors;
+  } wrap_record_t;
 
   // Divide every step duration of the reset schedule
   task automatic shorten_schedule(bgt_tb_env env, int divisor);
@@ -28,13 +39,17 @@
   endtask
 
   // Echo and NEXT shifts of the installation, from the coefficient file
-  task automatic write_cancel_shift(bgt_tb_env env);
+  function automatic int unsigned cancel_shift_word(bgt_tb_env env);
     int unsigned shift_word;
     shift_word = 0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       shift_word |= (env.coefs.echo_shift[pair] | (env.coefs.next_shift[pair] << 2)) << (4 * pair);
     end
-    env.write_reg(REG_CANCEL_SHIFT, shift_word);
+    return shift_word;
+  endfunction
+
+  task automatic write_cancel_shift(bgt_tb_env env);
+    env.write_reg(REG_CANCEL_SHIFT, cancel_shift_word(env));
   endtask
 
   // Reset the block on a generated channel, with both ends of the link under
@@ -368,44 +383,187 @@
     afe_wraps = (address == REG_CNT_SLIP_FWD) ? env.adc.wraps_forward : env.adc.wraps_backward;
   endtask
 
-  // Phase wraps in both directions with the decisions checked across each one
-  task automatic test_phase_wraps(bgt_tb_env env);
-    int port_start[2];
-    int afe_start[2];
+  // Name of a start in labels
+  function automatic string start_name(string tag, bit full_scale);
+    return full_scale ? {tag, " near full scale"} : tag;
+  endfunction
+
+  function automatic longint start_limit(bit short_schedule);
+    return short_schedule ? SHORT_LIMIT_CYCLES : STARTUP_LIMIT_CYCLES;
+  endfunction
+
+  // Set up a start under PHY control, with the echo and NEXT scaled down and
+  // the gain loop aiming near full scale where asked (0 m only)
+  task automatic start_setup(bgt_tb_env env, string tag, bit leader, real ppm, bit full_scale,
+                             bit short_schedule);
+    if (full_scale) begin
+      if (tag != "0m") env.fail($sformatf("no full-scale start is defined at %s", tag));
+      full_scale_setup(env, leader, ppm);
+      if (short_schedule) shorten_schedule(env, SHORT_SCHEDULE_DIVISOR);
+    end else begin
+      startup_setup(env, tag, leader, ppm, short_schedule);
+    end
+  endtask
+
+  // Registers that a start writes before it leaves IDLE
+  task automatic program_start(bgt_tb_env env, bit full_scale, bit short_schedule);
+    write_cancel_shift(env);
+    if (full_scale) write_full_scale_band(env);
+    if (short_schedule) shorten_schedule(env, SHORT_SCHEDULE_DIVISOR);
+  endtask
+
+  // Run with the decisions checked and keep a record of every wrap of the
+  // interpolator. The AFE model steps once per cycle, before the samples of
+  // the cycle are taken, and both samples take the new position. So the
+  // crossing of a multiple of 128 codes always falls between lane 1 of the
+  // cycle before and lane 0 of the wrap cycle, and the test records the codes
+  // of both cycles to show it. The decisions of the samples around the wrap
+  // come out RX_LATENCY cycles later.
+  task automatic run_wraps(bgt_tb_env env, int count, string label, ref wrap_record_t wraps[$]);
+    wrap_record_t open[$];
+    wrap_record_t record;
+    int forward;
+    int backward;
+    int code;
+    int cycle;
+    longint first;
+    longint last;
+    cycle = 0;
+    while (cycle < count || open.size() > 0) begin
+      forward  = env.adc.wraps_forward;
+      backward = env.adc.wraps_backward;
+      code     = env.adc.phase_code();
+      env.cycles(1);
+      cycle++;
+
+      // Open a record in the wrap cycle
+      if (env.adc.wraps_forward != forward || env.adc.wraps_backward != backward) begin
+        record.cycle = env.tb_cycle;
+        record.forward = env.adc.wraps_forward != forward;
+        record.code_before = code;
+        record.code_after = env.adc.phase_code();
+        record.checks = env.align_checks;
+        record.errors = env.align_errors;
+        open.push_back(record);
+      end
+
+      // Close the records whose window of decisions has come out
+      while (open.size() > 0 &&
+             env.tb_cycle - open[0].cycle >= RX_LATENCY + WRAP_WINDOW_CYCLES) begin
+        record = open.pop_front();
+        first = record.cycle - 64'(RX_LATENCY);
+        last = record.cycle + 64'(WRAP_WINDOW_CYCLES - 1);
+        record.checks = env.align_checks - record.checks;
+        record.errors = env.align_errors - record.errors;
+        env.note($sformatf(
+                 "%s: %s wrap in cycle %0d, interpolator code %0d in both samples of the cycle before and %0d in both samples of the wrap cycle, %0d decisions of the samples from cycle %0d to %0d checked, %0d wrong",
+                 label,
+                 record.forward ? "forward" : "backward",
+                 record.cycle,
+                 record.code_before,
+                 record.code_after,
+                 record.checks,
+                 first,
+                 last,
+                 record.errors
+                 ));
+        env.check(record.code_before == (record.forward ? PHASES - 1 : 0) &&
+                  record.code_after == (record.forward ? 0 : PHASES - 1), $sformatf(
+                  "%s: the wrap in cycle %0d went from code %0d to %0d",
+                  label,
+                  record.cycle,
+                  record.code_before,
+                  record.code_after
+                  ));
+        env.check(record.checks > 0, $sformatf(
+                  "%s: no decision was checked across the wrap in cycle %0d", label, record.cycle));
+        env.check(record.errors == 0, $sformatf(
+                  "%s: a symbol was lost, repeated or wrong across the wrap in cycle %0d",
+                  label,
+                  record.cycle
+                  ));
+        wraps.push_back(record);
+      end
+    end
+  endtask
+
+  // Compare the slip counters with the wraps on the port and of the interpolator
+  task automatic check_slips(bgt_tb_env env, string label, int port_start[2], int afe_start[2],
+                             int seen[2]);
     int port_end[2];
     int afe_end[2];
     int unsigned counter[2];
     int addresses[2];
     string names[2];
-    int run_cycles;
     addresses = '{REG_CNT_SLIP_FWD, REG_CNT_SLIP_BACK};
     names = '{"forward", "backward"};
-    run_cycles = env.scaled(14000, 100000);
+    for (int way = 0; way < 2; way++)
+      read_slip(env, addresses[way], counter[way], port_end[way], afe_end[way]);
+    for (int way = 0; way < 2; way++) begin
+      env.note($sformatf(
+               "%s, %s wraps: CNT_SLIP %0d, command on the port %0d, interpolator %0d, recorded by the test %0d",
+               label,
+               names[way],
+               counter[way],
+               port_end[way] - port_start[way],
+               afe_end[way] - afe_start[way],
+               seen[way]
+               ));
+      env.check(port_end[way] - port_start[way] > 0, $sformatf(
+                "%s: no %s wrap happened", label, names[way]));
+      env.check(int'(counter[way]) == port_end[way] - port_start[way], $sformatf(
+                "%s: CNT_SLIP %s differs from the wraps of the command", label, names[way]));
+      env.check(afe_end[way] - afe_start[way] == port_end[way] - port_start[way], $sformatf(
+                "%s: the interpolator wrapped %s a different number of times", label, names[way]));
+      if (seen[way] >= 0)
+        env.check(seen[way] == afe_end[way] - afe_start[way], $sformatf(
+                  "%s: the test recorded %0d %s wraps, the interpolator made %0d",
+                  label,
+                  seen[way],
+                  names[way],
+                  afe_end[way] - afe_start[way]
+                  ));
+    end
+  endtask
 
-    startup_setup(env, "0m", 1'b0, FOLLOWER_PPM, 1'b1);
-    wait_for_data(env, "phase wraps", SHORT_LIMIT_CYCLES);
+  // Phase wraps in both directions with the decisions checked across each one.
+  // The partner starts at the start's clock offset and then turns to the
+  // opposite one.
+  task automatic test_phase_wraps(bgt_tb_env env, string tag, real ppm, bit full_scale,
+                                  bit short_schedule, bit per_wrap);
+    int port_start[2];
+    int afe_start[2];
+    int seen[2];
+    int addresses[2];
+    string label;
+    int run_cycles;
+    wrap_record_t wraps[$];
+    addresses = '{REG_CNT_SLIP_FWD, REG_CNT_SLIP_BACK};
+    run_cycles = env.scaled(14000, 100000);
+    label = $sformatf("phase wraps, follower %s", start_name(tag, full_scale));
+
+    start_setup(env, tag, 1'b0, ppm, full_scale, short_schedule);
+    wait_for_data(env, label, start_limit(short_schedule));
     if (env.phy.data_entry < 0) return;
     env.cycles(2000);
     env.align_start_search();
     env.cycles(ALIGN_SEARCH_CYCLES);
-    env.align_lock("phase wraps");
+    env.align_lock(label);
     for (int way = 0; way < 2; way++)
       clear_slip(env, addresses[way], port_start[way], afe_start[way]);
     env.align_checks = 0;
     env.align_errors = 0;
     env.align_on = 1'b1;
 
-    env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(FOLLOWER_PPM), run_cycles
-             ));
-    env.cycles(run_cycles);
-    report_afe(env, "after the forward run");
-    env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(-FOLLOWER_PPM), run_cycles
-             ));
-    env.partner.frequency_offset_ppm = -FOLLOWER_PPM;
-    env.cycles(run_cycles);
+    env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(ppm), run_cycles));
+    if (per_wrap) run_wraps(env, run_cycles, label, wraps);
+    else env.cycles(run_cycles);
+    report_afe(env, $sformatf("after the run at %s ppm", signed_figure(ppm)));
+    env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(-ppm), run_cycles));
+    env.partner.frequency_offset_ppm = -ppm;
+    if (per_wrap) run_wraps(env, run_cycles, label, wraps);
+    else env.cycles(run_cycles);
     env.align_on = 1'b0;
-    for (int way = 0; way < 2; way++)
-      read_slip(env, addresses[way], counter[way], port_end[way], afe_end[way]);
 
     env.note($sformatf(
              "%0d decisions checked against the partner symbols across the wraps, %0d wrong",
@@ -414,82 +572,113 @@
              ));
     env.check(env.align_checks > 0, "no decision was checked");
     env.check(env.align_errors == 0, "a symbol was lost, repeated or wrong across the wraps");
-    for (int way = 0; way < 2; way++) begin
-      env.note($sformatf(
-               "%s wraps: CNT_SLIP %0d, command on the port %0d, interpolator %0d",
-               names[way],
-               counter[way],
-               port_end[way] - port_start[way],
-               afe_end[way] - afe_start[way]
-               ));
-      env.check(port_end[way] - port_start[way] > 0, $sformatf("no %s wrap happened", names[way]));
-      env.check(int'(counter[way]) == port_end[way] - port_start[way], $sformatf(
-                "CNT_SLIP %s differs from the wraps of the command", names[way]));
-      env.check(afe_end[way] - afe_start[way] == port_end[way] - port_start[way], $sformatf(
-                "the interpolator wrapped %s a different number of times", names[way]));
-    end
-    env.note(
-        "every interpolator position applies to both samples of a cycle, so every wrap lands on a cycle boundary");
-    report_afe(env, "phase wraps");
+    seen = per_wrap ? '{0, 0} : '{-1, -1};
+    foreach (wraps[index]) seen[wraps[index].forward ? 0 : 1]++;
+    check_slips(env, label, port_start, afe_start, seen);
+    if (per_wrap)
+      env.note(
+          "every wrap was recorded in its own cycle, between lane 1 of the cycle before and lane 0 of the wrap cycle, so every wrap landed on a cycle boundary");
+    else
+      env.note(
+          "every interpolator position applies to both samples of a cycle, so every wrap lands on a cycle boundary");
+    report_afe(env, label);
   endtask
 
-  // The follower's phase command at the change from TRAINING to DATA
-  task automatic test_data_transition(bgt_tb_env env);
-    int history[$];
-    int at_change;
-    int largest;
-    int difference;
-    int drops;
-    startup_setup(env, "50m", 1'b0, 0.0, 1'b1);
+  function automatic real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
 
-    // Follow the command once the status is OK in TRAINING
-    while (!(env.phy.dut_state == PHASE_TRAINING && env.last_status) &&
-           env.tb_cycle - env.phy.link_start < SHORT_LIMIT_CYCLES) begin
+  // Command wound up over the cycles, the shorter way round
+  function automatic int unwrap_step(int previous_code, int code);
+    int step;
+    step = (code - previous_code) & (PHASES - 1);
+    if (step > PHASES / 2) step -= PHASES;
+    return step;
+  endfunction
+
+  // The follower's phase command at the change from TRAINING to DATA. With a
+  // clock offset the command moves with the partner's clock, so each value is
+  // taken against the line through the value at the change that the offset gives.
+  task automatic test_data_transition(bgt_tb_env env, string tag, real ppm, bit full_scale,
+                                      bit short_schedule);
+    real history[$];
+    real rate;
+    real offset;
+    real largest;
+    int unwound;
+    int previous;
+    int drops;
+    longint limit;
+    longint next_report;
+    string label;
+    label = $sformatf("data transition, follower %s, partner %s ppm", start_name(tag, full_scale),
+                      signed_figure(ppm));
+    limit = start_limit(short_schedule);
+    rate = 2.0 * real'(PHASES) * ppm * 1.0e-6;
+    start_setup(env, tag, 1'b0, ppm, full_scale, short_schedule);
+
+    // Follow the command in every cycle from the entry to TRAINING, because
+    // PHY control can enter DATA in the cycle in which the status goes OK
+    next_report = PROGRESS_CYCLES;
+    while (env.phy.training_entry < 0 && env.tb_cycle - env.phy.link_start < limit) begin
       env.cycles(64);
+      if (env.phy.link_start >= 0 && env.tb_cycle - env.phy.link_start >= next_report) begin
+        report_progress(env, label);
+        next_report += PROGRESS_CYCLES;
+      end
     end
-    while (env.phy.data_entry < 0 && env.tb_cycle - env.phy.link_start < SHORT_LIMIT_CYCLES) begin
+    unwound  = 0;
+    previous = int'(env.vif.dsp_afe_phase);
+    while (env.phy.data_entry < 0 && env.tb_cycle - env.phy.link_start < limit) begin
       env.cycles(1);
-      history.push_back(int'(env.vif.dsp_afe_phase));
+      if (env.tb_cycle - env.phy.link_start >= next_report) begin
+        report_progress(env, label);
+        next_report += PROGRESS_CYCLES;
+      end
+      unwound += unwrap_step(previous, int'(env.vif.dsp_afe_phase));
+      previous = int'(env.vif.dsp_afe_phase);
+      history.push_back(real'(unwound) - rate * real'(env.tb_cycle));
       if (history.size() > TRANSITION_BEFORE) void'(history.pop_front());
     end
     if (env.phy.data_entry < 0) begin
+      report_progress(env, label);
       env.fail("the DUT did not reach DATA");
       return;
     end
-    at_change = int'(env.vif.dsp_afe_phase);
+    offset = real'(unwound) - rate * real'(env.tb_cycle);
     drops = env.phy.drops_in_data;
-    largest = 0;
-    foreach (history[index]) begin
-      difference = (history[index] - at_change) & (PHASES - 1);
-      if (difference > PHASES / 2) difference = PHASES - difference;
-      if (difference > largest) largest = difference;
-    end
+    largest = 0.0;
+    foreach (history[index])
+    if (magnitude(history[index] - offset) > largest) largest = magnitude(history[index] - offset);
     env.note($sformatf(
-             "phase command %0d at the change to DATA, at most %0d codes away in the %0d cycles before",
-             at_change,
+             "phase command %0d at the change to DATA, at most %0.1f codes off the partner's clock in the %0d cycles before (%0.4f codes per cycle)",
+             previous,
              largest,
-             history.size()
+             history.size(),
+             rate
              ));
-    largest = 0;
+    largest = 0.0;
     for (int cycle = 0; cycle < TRANSITION_AFTER; cycle++) begin
       env.cycles(1);
-      difference = (int'(env.vif.dsp_afe_phase) - at_change) & (PHASES - 1);
-      if (difference > PHASES / 2) difference = PHASES - difference;
-      if (difference > largest) largest = difference;
+      unwound += unwrap_step(previous, int'(env.vif.dsp_afe_phase));
+      previous = int'(env.vif.dsp_afe_phase);
+      if (magnitude(real'(unwound) - rate * real'(env.tb_cycle) - offset) > largest)
+        largest = magnitude(real'(unwound) - rate * real'(env.tb_cycle) - offset);
     end
     env.note($sformatf(
-             "phase command at most %0d codes from its value at the change over %0d cycles in DATA (target at most %0d)",
+             "phase command at most %0.1f codes off the partner's clock through its value at the change over %0d cycles in DATA (target at most %0d)",
              largest,
              TRANSITION_AFTER,
              TRANSITION_CODES
              ));
-    env.check(largest <= TRANSITION_CODES,
+    env.check(largest <= real'(TRANSITION_CODES),
               "the phase command moved too far after the change to DATA");
     env.check(env.phy.drops_in_data == drops, "the status dropped after the change to DATA");
   endtask
 
   // Check the held role and retrain after a change of role
-  task automatic retrain_with_role(bgt_tb_env env, bit leader, bit same_edge, string label);
+  task automatic retrain_with_role(bgt_tb_env env, bit leader, bit same_edge, string label,
+                                   longint limit);
     int unsigned status;
     env.note($sformatf(
              "%s: role changes to %s %s",
@@ -507,7 +696,7 @@
       env.cycles(128);
       env.phy.dut_leader = leader;
     end
-    wait_for_data(env, label, SHORT_LIMIT_CYCLES);
+    wait_for_data(env, label, limit);
     if (env.phy.data_entry < 0) return;
     env.read_reg(REG_STATUS, status);
     env.check(((status >> 2) & 1) == int'(leader), $sformatf(
@@ -518,29 +707,41 @@
     check_decisions(env, label, env.scaled(1000, 10000));
   endtask
 
-  task automatic test_role_change(bgt_tb_env env);
+  task automatic test_role_change(bgt_tb_env env, string tag, real ppm, bit full_scale,
+                                  bit short_schedule);
+    longint limit;
+    string  name;
+    limit = start_limit(short_schedule);
+    name  = start_name(tag, full_scale);
     env.phy.partner_ok_delay = 2000;
-    startup_setup(env, "0m", 1'b1, FOLLOWER_PPM, 1'b1);
-    wait_for_data(env, "leader", SHORT_LIMIT_CYCLES);
+    start_setup(env, tag, 1'b1, ppm, full_scale, short_schedule);
+    wait_for_data(env, $sformatf("leader %s", name), limit);
     if (env.phy.data_entry < 0) return;
-    retrain_with_role(env, 1'b0, 1'b1, "leader to follower");
+    retrain_with_role(env, 1'b0, 1'b1, $sformatf("%s, leader to follower", name), limit);
     if (env.phy.data_entry < 0) return;
-    retrain_with_role(env, 1'b1, 1'b1, "follower to leader");
+    retrain_with_role(env, 1'b1, 1'b1, $sformatf("%s, follower to leader", name), limit);
     if (env.phy.data_entry < 0) return;
     if (env.long_run) begin
-      retrain_with_role(env, 1'b0, 1'b0, "leader to follower");
+      retrain_with_role(env, 1'b0, 1'b0, $sformatf("%s, leader to follower", name), limit);
       if (env.phy.data_entry < 0) return;
-      retrain_with_role(env, 1'b1, 1'b0, "follower to leader");
+      retrain_with_role(env, 1'b1, 1'b0, $sformatf("%s, follower to leader", name), limit);
       if (env.phy.data_entry < 0) return;
     end
     report_afe(env, "role change");
   endtask
 
-  // Reset in mid-traffic on the follower, then a fresh start-up
-  task automatic test_follower_reset(bgt_tb_env env);
+  // Reset in mid-traffic on the follower, then a fresh start-up. With
+  // first_access set, the first register write after the reset completes in
+  // cycle 0.
+  task automatic test_follower_reset(bgt_tb_env env, string tag, real ppm, bit full_scale,
+                                     bit short_schedule, bit first_access);
     int phase_before;
-    startup_setup(env, "0m", 1'b0, FOLLOWER_PPM, 1'b1);
-    wait_for_data(env, "before reset", SHORT_LIMIT_CYCLES);
+    int unsigned rdata;
+    bit error;
+    longint limit;
+    limit = start_limit(short_schedule);
+    start_setup(env, tag, 1'b0, ppm, full_scale, short_schedule);
+    wait_for_data(env, "before reset", limit);
     if (env.phy.data_entry < 0) return;
     env.cycles(2000);
     phase_before = int'(env.vif.dsp_afe_phase);
@@ -549,11 +750,26 @@
     // Hold IDLE long enough to program the block again
     env.phy.idle_cycles = 1024;
     #3;
-    env.reset_dut(20);
-    write_cancel_shift(env);
-    shorten_schedule(env, SHORT_SCHEDULE_DIVISOR);
+    if (first_access) begin
+      env.vif.rst_n = 1'b0;
+      env.cycles(20);
+      env.vif.rst_n = 1'b1;
+      env.apb.transfer(1'b1, REG_CANCEL_SHIFT, cancel_shift_word(env), 4'hF, rdata, error);
+      env.check(!error, "the first write after reset failed");
+      env.note($sformatf(
+               "first write after reset completed in DUT cycle %0d after %0d wait cycles",
+               env.dut_cycle,
+               env.apb.last_waits
+               ));
+      env.check(env.dut_cycle == 0, "the first write after reset did not complete in cycle 0");
+      if (full_scale) write_full_scale_band(env);
+      if (short_schedule) shorten_schedule(env, SHORT_SCHEDULE_DIVISOR);
+    end else begin
+      env.reset_dut(20);
+      program_start(env, full_scale, short_schedule);
+    end
     env.check(env.phy.dut_state == PHASE_IDLE, "the link did not go back to IDLE on the reset");
-    wait_for_data(env, "after reset", SHORT_LIMIT_CYCLES);
+    wait_for_data(env, "after reset", limit);
     if (env.phy.data_entry < 0) return;
     env.cycles(512);
     check_decisions(env, "after reset", env.scaled(2000, 20000));
