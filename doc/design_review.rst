@@ -32,7 +32,9 @@ test plan (``doc/test_plan.rst``).
        path is held during the follower's blind echo step.
      - ``startup_leader_0m`` reaches OK under the PHY-control model. The
        follower tests (``startup_follower_*``) fail on a timing-loop fault (see
-       case 32) and are listed known failures.
+       case 32) and are listed known failures. ``role_change_full_scale``
+       starts the leader and then the follower on one link, and both reach
+       OK.
    * - 2
      - PHY control has one TRAINING state, so the leader could not tell when
        the far end started and when to move from echo to equalizer training.
@@ -87,7 +89,10 @@ test plan (``doc/test_plan.rst``).
      - The AFE slews by at most one code per cycle the shorter way, and the AFE
        outputs come from flops without reset that change only on clock edges.
      - ``reset_roles`` and the AFE model's step check in the start-up tests.
-       ``follower_reset`` fails with the follower fault of case 32.
+       ``follower_reset_50m`` resets the follower in DATA with every
+       interpolator step checked and writes a register in cycle 0, but its
+       start after the reset fails in step 7 as ``startup_follower_0m`` does,
+       and ``follower_reset`` fails before its reset in the same way.
    * - 8
      - A role change on the same edge as leaving IDLE was deferred, and a
        one-cycle illegal phase code in DATA cold-reset the port.
@@ -95,13 +100,18 @@ test plan (``doc/test_plan.rst``).
      - The role is taken in the cycle in which the phase leaves IDLE; illegal
        codes keep the last legal phase and are counted.
      - ``phase_orders`` (role and phase on the same edge), ``phase_illegal``.
+       ``role_change_full_scale`` changes the role on the edge that leaves
+       IDLE and retrains from leader to follower. Its change back to leader
+       fails on the leader's phase (case 33).
    * - 9
      - The detector mean scales with ``E[a**2]``, so a fixed timing target
        locked at another phase in DATA, and MSE thresholds moved.
      - medium
      - Target, detector scale and thresholds have one value per symbol set.
-     - Registers per symbol set are built. ``data_transition`` fails with the
-       follower fault of case 32.
+     - ``data_transition_50m``: the command stays within 1.6 codes of the
+       partner's clock over 4,096 cycles after the change to DATA and the
+       status stays OK. ``data_transition`` (0 ppm, halved schedule) and
+       ``data_transition_full_scale`` do not reach DATA.
    * - 10
      - With the FFE first, the echo at the canceller starts ``P`` symbols
        earlier and lasts 15 longer; a window fixed at the AFE latency missed

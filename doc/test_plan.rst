@@ -176,13 +176,16 @@ the ``_full_scale`` tests start at 0 m as ``full_scale_startup_follower`` does.
        latency across every wrap, CNT_SLIP_FWD and CNT_SLIP_BACK equal to the
        wraps of the command and of the interpolator
    * - ``phase_wraps_50m``, ``phase_wraps_full_scale``
-     - the same at the start's clock offset and then at the opposite one, and
-       every wrap recorded in the cycle in which the interpolator crosses it:
-       code 127 or 0 in both samples of the cycle before, the other code in
-       both samples of the wrap cycle, and the decisions of the samples from
-       10 cycles before to 63 cycles after it checked with none wrong. The
-       number of recorded wraps must equal the interpolator's in each
-       direction.
+     - the follower in DATA for 10,000 cycles at the start's clock offset,
+       then back through IDLE and started again at the opposite offset for
+       another 10,000 cycles, each run 6,000 cycles after the entry to DATA.
+       Every wrap is recorded in the cycle in which the interpolator crosses
+       it, with code 127 or 0 in both samples of the cycle before and the
+       other code in both samples of the wrap cycle, so the test sees that it
+       falls on a cycle boundary. The decisions of the samples from 10 cycles
+       before to 63 cycles after each wrap must all be right, and in each run
+       the recorded wraps must equal the interpolator's, the command's and
+       CNT_SLIP_FWD and CNT_SLIP_BACK read over APB, in each direction.
    * - ``data_transition``
      - the follower's command moves by at most 4 codes in the 4,096 cycles
        after the change to DATA and the status stays OK (partner at 0 ppm)

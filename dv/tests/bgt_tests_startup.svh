@@ -13,6 +13,8 @@
   localparam real FOLLOWER_PPM = 150.0;
   localparam string STARTUP_SNR_METRIC = "snr_lms_db";
   localparam int WRAP_WINDOW_CYCLES = 64;
+  localparam int WRAP_SETTLE_CYCLES = 6000;
+  localparam int WRAP_RUN_CYCLES = 10000;
 
   // One wrap of the interpolator and the decisions checked across it
   typedef struct {
@@ -487,9 +489,16 @@
     end
   endtask
 
-  // Compare the slip counters with the wraps on the port and of the interpolator
+  // Clear both slip counters and note where the wrap counts stand
+  task automatic clear_slips(bgt_tb_env env, output int port_start[2], output int afe_start[2]);
+    clear_slip(env, REG_CNT_SLIP_FWD, port_start[0], afe_start[0]);
+    clear_slip(env, REG_CNT_SLIP_BACK, port_start[1], afe_start[1]);
+  endtask
+
+  // Compare the slip counters with the wraps on the port and of the
+  // interpolator since the clear, and add the wraps to the totals
   task automatic check_slips(bgt_tb_env env, string label, int port_start[2], int afe_start[2],
-                             int seen[2]);
+                             int seen[2], ref int totals[2]);
     int port_end[2];
     int afe_end[2];
     int unsigned counter[2];
@@ -509,8 +518,6 @@
                afe_end[way] - afe_start[way],
                seen[way]
                ));
-      env.check(port_end[way] - port_start[way] > 0, $sformatf(
-                "%s: no %s wrap happened", label, names[way]));
       env.check(int'(counter[way]) == port_end[way] - port_start[way], $sformatf(
                 "%s: CNT_SLIP %s differs from the wraps of the command", label, names[way]));
       env.check(afe_end[way] - afe_start[way] == port_end[way] - port_start[way], $sformatf(
@@ -523,64 +530,87 @@
                   names[way],
                   afe_end[way] - afe_start[way]
                   ));
+      totals[way] += port_end[way] - port_start[way];
     end
   endtask
 
-  // Phase wraps in both directions with the decisions checked across each one.
-  // The partner starts at the start's clock offset and then turns to the
-  // opposite one.
-  task automatic test_phase_wraps(bgt_tb_env env, string tag, real ppm, bit full_scale,
-                                  bit short_schedule, bit per_wrap);
+  // Lock the decisions to the partner, clear the slip counters and run at one
+  // clock offset. With step_back set the partner's clock then steps to the
+  // opposite offset in DATA. Otherwise every wrap is recorded on its own.
+  task automatic wrap_segment(bgt_tb_env env, string label, real ppm, int settle, int count,
+                              bit step_back, ref int totals[2]);
     int port_start[2];
     int afe_start[2];
     int seen[2];
-    int addresses[2];
-    string label;
-    int run_cycles;
     wrap_record_t wraps[$];
-    addresses = '{REG_CNT_SLIP_FWD, REG_CNT_SLIP_BACK};
-    run_cycles = env.scaled(14000, 100000);
-    label = $sformatf("phase wraps, follower %s", start_name(tag, full_scale));
-
-    start_setup(env, tag, 1'b0, ppm, full_scale, short_schedule);
-    wait_for_data(env, label, start_limit(short_schedule));
-    if (env.phy.data_entry < 0) return;
-    env.cycles(2000);
+    env.cycles(settle);
     env.align_start_search();
     env.cycles(ALIGN_SEARCH_CYCLES);
     env.align_lock(label);
-    for (int way = 0; way < 2; way++)
-      clear_slip(env, addresses[way], port_start[way], afe_start[way]);
+    clear_slips(env, port_start, afe_start);
     env.align_checks = 0;
     env.align_errors = 0;
     env.align_on = 1'b1;
 
-    env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(ppm), run_cycles));
-    if (per_wrap) run_wraps(env, run_cycles, label, wraps);
-    else env.cycles(run_cycles);
-    report_afe(env, $sformatf("after the run at %s ppm", signed_figure(ppm)));
-    env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(-ppm), run_cycles));
-    env.partner.frequency_offset_ppm = -ppm;
-    if (per_wrap) run_wraps(env, run_cycles, label, wraps);
-    else env.cycles(run_cycles);
+    env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(ppm), count));
+    if (step_back) begin
+      env.cycles(count);
+      report_afe(env, $sformatf("after the run at %s ppm", signed_figure(ppm)));
+      env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(-ppm), count));
+      env.partner.frequency_offset_ppm = -ppm;
+      env.cycles(count);
+      seen = '{-1, -1};
+    end else begin
+      run_wraps(env, count, label, wraps);
+      seen = '{0, 0};
+      foreach (wraps[index]) seen[wraps[index].forward ? 0 : 1]++;
+    end
     env.align_on = 1'b0;
 
     env.note($sformatf(
-             "%0d decisions checked against the partner symbols across the wraps, %0d wrong",
+             "%s: %0d decisions checked against the partner symbols across the wraps, %0d wrong",
+             label,
              env.align_checks,
              env.align_errors
              ));
-    env.check(env.align_checks > 0, "no decision was checked");
-    env.check(env.align_errors == 0, "a symbol was lost, repeated or wrong across the wraps");
-    seen = per_wrap ? '{0, 0} : '{-1, -1};
-    foreach (wraps[index]) seen[wraps[index].forward ? 0 : 1]++;
-    check_slips(env, label, port_start, afe_start, seen);
-    if (per_wrap)
+    env.check(env.align_checks > 0, $sformatf("%s: no decision was checked", label));
+    env.check(env.align_errors == 0, $sformatf(
+              "%s: a symbol was lost, repeated or wrong across the wraps", label));
+    check_slips(env, label, port_start, afe_start, seen, totals);
+  endtask
+
+  // Phase wraps in both directions with the decisions checked across each
+  // one. Without second_start the partner's clock steps to the opposite
+  // offset in DATA. With it the link goes back through IDLE and starts again
+  // at the opposite offset, and every wrap is recorded.
+  task automatic test_phase_wraps(bgt_tb_env env, string tag, real ppm, bit full_scale,
+                                  bit short_schedule, bit second_start);
+    int totals[2];
+    string names[2];
+    string label;
+    names  = '{"forward", "backward"};
+    totals = '{0, 0};
+    label  = $sformatf("phase wraps, follower %s", start_name(tag, full_scale));
+
+    start_setup(env, tag, 1'b0, ppm, full_scale, short_schedule);
+    wait_for_data(env, label, start_limit(short_schedule));
+    if (env.phy.data_entry < 0) return;
+    if (second_start) begin
+      wrap_segment(env, $sformatf("%s, partner %s ppm", label, signed_figure(ppm)), ppm,
+                   WRAP_SETTLE_CYCLES, env.scaled(WRAP_RUN_CYCLES, 100000), 1'b0, totals);
+      run_follower_startup(env, tag, -ppm, 1'b0);
+      if (env.phy.data_entry < 0) return;
+      wrap_segment(env, $sformatf("%s, partner %s ppm", label, signed_figure(-ppm)), -ppm,
+                   WRAP_SETTLE_CYCLES, env.scaled(WRAP_RUN_CYCLES, 100000), 1'b0, totals);
       env.note(
           "every wrap was recorded in its own cycle, between lane 1 of the cycle before and lane 0 of the wrap cycle, so every wrap landed on a cycle boundary");
-    else
+    end else begin
+      wrap_segment(env, label, ppm, 2000, env.scaled(14000, 100000), 1'b1, totals);
       env.note(
           "every interpolator position applies to both samples of a cycle, so every wrap lands on a cycle boundary");
+    end
+    for (int way = 0; way < 2; way++)
+      env.check(totals[way] > 0, $sformatf("no %s wrap happened", names[way]));
     report_afe(env, label);
   endtask
 
