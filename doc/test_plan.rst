@@ -154,7 +154,8 @@ up to 150 ppm, and it checks every interpolator step. The target tests and the
 tests whose names end in ``_50m`` or ``_full_scale`` run the reset schedule.
 The others halve the step durations by register and say so in their printout.
 The ``_50m`` tests start the follower at 50 m with the partner at -150 ppm, and
-the ``_full_scale`` tests start at 0 m as ``full_scale_startup_follower`` does.
+the ``_full_scale`` tests start at 0 m near full scale as
+``full_scale_startup_follower`` and ``full_scale_startup_leader`` do.
 
 .. list-table:: Start-up tests
    :header-rows: 1
