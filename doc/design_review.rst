@@ -33,7 +33,9 @@ covers no case.
        DATA), status is evaluated in SILENT, TRAINING and DATA, and the fail
        path is held during the follower's blind echo step.
      - ``startup_leader_0m`` and ``startup_follower_50m`` reach OK under the
-       PHY-control model. ``startup_follower_0m`` and
+       PHY-control model, and ``role_change_full_scale`` takes one link through
+       a leader and then a follower start-up to OK (it fails later, in its
+       second leader start). ``startup_follower_0m`` and
        ``startup_follower_100m`` fail and are listed known failures.
    * - 2
      - PHY control has one TRAINING state, so the leader could not tell when
@@ -91,8 +93,10 @@ covers no case.
      - The AFE slews by at most one code per cycle the shorter way, and the AFE
        outputs come from flops without reset that change only on clock edges.
      - ``reset_roles`` and the AFE model's step check in the start-up tests.
-       ``follower_reset`` is a listed known failure, because it starts with
-       the follower start-up of ``startup_follower_0m``.
+       ``follower_reset_50m`` resets the follower in DATA with every
+       interpolator step checked and writes a register in cycle 0, but its
+       start after the reset fails in step 7 as ``startup_follower_0m`` does,
+       and ``follower_reset`` fails before its reset in the same way.
    * - 8
      - A role change on the same edge as leaving IDLE was deferred, and a
        one-cycle illegal phase code in DATA cold-reset the port.
@@ -100,15 +104,18 @@ covers no case.
      - The role is taken in the cycle in which the phase leaves IDLE; illegal
        codes keep the last legal phase and are counted.
      - ``phase_orders`` (role and phase on the same edge), ``phase_illegal``.
+       ``role_change_full_scale`` changes the role on the edge that leaves
+       IDLE and retrains from leader to follower. Its change back to leader
+       fails on the leader's phase (case 33).
    * - 9
      - The detector mean scales with ``E[a**2]``, so a fixed timing target
        locked at another phase in DATA, and MSE thresholds moved.
      - medium
      - Target, detector scale and thresholds have one value per symbol set.
-     - Registers per symbol set are built. ``startup_follower_50m`` and
-       ``full_scale_startup_follower`` run on into DATA with no decision
-       error. ``data_transition`` is a listed known failure, because it starts
-       with the follower start-up of ``startup_follower_0m``.
+     - ``data_transition_50m``: the command stays within 1.6 codes of the
+       partner's clock over 4,096 cycles after the change to DATA and the
+       status stays OK. ``data_transition`` (0 ppm, halved schedule) and
+       ``data_transition_full_scale`` do not reach DATA.
    * - 10
      - With the FFE first, the echo at the canceller starts ``P`` symbols
        earlier and lasts 15 longer; a window fixed at the AFE latency missed
