@@ -14,7 +14,19 @@ testbench of its own, against a serial DFE.
 Every simulation runs with the bound checkers' assertions on and from random
 initial state (``--x-initial unique`` at build, ``+verilator+rand+reset+2`` and
 a fixed seed per test at run). The channel responses and the ideal coefficients
-are generated with NumPy and SciPy in the build folder when the tests run.
+are generated with NumPy and SciPy in the build folder while the top-level
+testbench builds.
+
+The testbenches are built without Verilator's eager function inlining, one
+object per generated C++ file, with ``-O1`` for the top-level testbench and
+``-O0`` for the short unit testbenches. With eager inlining every test task
+ends up in one initial-block coroutine, and the object that holds it took more
+than 30 minutes to compile with 2 jobs. The top-level tests start the longest
+first, by the times of an earlier run in ``dv/tests/bgt_test_times.txt``
+(written by ``bgt_run_tests.py --save-times``), and a test without a time
+starts before all of them. A test of ``known_failures.txt`` counts as a known
+failure only when it ran to its own FAILED verdict, so a time-out or a crash
+fails ``make test``.
 
 Top-level tests
 ---------------

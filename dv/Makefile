@@ -31,9 +31,16 @@ BUILD_JOBS ?= 0
 EXTRA_VERILATOR_FLAGS ?=
 MODEL_MAKEFLAGS ?=
 
+# Compile speed
+# Verilator otherwise inlines the test tasks into one initial-block coroutine of
+# about 114,000 lines, and the object that holds it took over 30 minutes to
+# compile with 2 jobs. Without eager inlining the coroutine has about 34,000
+# lines, and one object per generated file lets it compile beside the others.
+SPEED_FLAGS := -fno-inline-funcs-eager --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
+
 VERILATOR_FLAGS := --binary --build -j $(BUILD_JOBS) --timing --assert \
   --x-initial unique --x-assign unique --timescale 1ns/1ps \
-  --top-module bgt_tb_top -Wno-fatal -Mdir $(OBJ_DIR) \
+  --top-module bgt_tb_top -Wno-fatal -Mdir $(OBJ_DIR) $(SPEED_FLAGS) \
   $(EXTRA_VERILATOR_FLAGS) $(addprefix -MAKEFLAGS ,$(MODEL_MAKEFLAGS))
 
 CHANNELS := 0m 50m 100m edge ser
@@ -42,6 +49,7 @@ CHANNEL_FILES := $(foreach tag,$(CHANNELS),$(CHANNEL_DIR)/channel_$(tag).txt)
 DESIGN_FILES := $(foreach tag,$(DESIGNS),$(CHANNEL_DIR)/coef_$(tag).txt)
 REGS_TABLE := $(CHANNEL_DIR)/bgt_regs_table.txt
 
+TEST_TIMES := tests/bgt_test_times.txt
 RUN_TESTS = $(PYTHON) scripts/bgt_run_tests.py --binary $(BINARY) --list tests/bgt_test_list.txt \
   --known tests/known_failures.txt --jobs $(JOBS)
 
@@ -90,8 +98,17 @@ $(CHANNEL_DIR)/coef_%m.txt: $(CHANNEL_DIR)/channel_%m.txt $(MODEL_SCRIPTS)
 $(CHANNEL_DIR)/coef_%.txt: $(CHANNEL_DIR)/channel_%.txt $(MODEL_SCRIPTS)
 	@$(PYTHON) scripts/bgt_double_model.py --channel $< --out $@
 
-test: build channels
-	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs --timeout 900 +CHANNEL_DIR=$(CHANNEL_DIR)
+# Make the channel and model files while the testbench builds, then run the longest tests first
+test:
+	@mkdir -p $(BUILD_ABS)
+	@echo "test: channel and model files in the background, log $(BUILD_ABS)/channels.log"
+	@$(MAKE) --no-print-directory channels > $(BUILD_ABS)/channels.log 2>&1 & channels_pid=$$!; \
+	build_status=0; $(MAKE) --no-print-directory build || build_status=$$?; \
+	channels_status=0; wait $$channels_pid || channels_status=$$?; \
+	cat $(BUILD_ABS)/channels.log; \
+	if [ $$channels_status -ne 0 ]; then echo "test: channel and model files failed"; fi; \
+	test $$build_status -eq 0 && test $$channels_status -eq 0
+	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs --timeout 900 --times $(TEST_TIMES) +CHANNEL_DIR=$(CHANNEL_DIR)
 
 long: build
 	@$(MAKE) --no-print-directory channels CHANNEL_DIR=$(LONG_CHANNEL_DIR) LMS_DATA_CYCLES=$(LONG_LMS_DATA_CYCLES)

@@ -20,9 +20,12 @@ DEPENDS := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/common/*.f $(REPO)/rtl
   $(REPO)/dv/model/*.sv $(REPO)/dv/model/*.svh $(REPO)/dv/model/*.vlt $(REPO)/dv/unit/dfe/*.sv \
   $(REPO)/dv/unit/dfe/*.vlt)
 
+# Compile speed, see dv/Makefile
+SPEED_FLAGS := -fno-inline-funcs-eager --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
+
 # Random initial state at build and run, assertions on
 BUILD_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
-  -j 0 -Wno-fatal --top-module $(TOP) --Mdir $(BUILD_ABS)/obj -o $(BINARY)
+  -j 0 -Wno-fatal --top-module $(TOP) --Mdir $(BUILD_ABS)/obj -o $(BINARY) $(SPEED_FLAGS)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: test build lint clean

@@ -17,9 +17,12 @@ SOURCES := $(REPO)/rtl/common/bgt_pkg.sv \
 DEPENDS := $(wildcard $(REPO)/rtl/common/bgt_pkg.sv $(REPO)/rtl/timing/*.sv $(REPO)/rtl/timing/*.f \
   $(REPO)/dv/unit/timing/*.sv $(REPO)/dv/unit/timing/*.svh $(REPO)/dv/unit/timing/*.vlt)
 
+# Compile speed, see dv/Makefile
+SPEED_FLAGS := -fno-inline-funcs-eager --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
+
 # Random initial state at build and run, assertions on
 BUILD_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
-  -j 2 -Wno-fatal --top-module $(TOP) --Mdir $(BUILD_ABS)/obj -o $(BINARY)
+  -j 2 -Wno-fatal --top-module $(TOP) --Mdir $(BUILD_ABS)/obj -o $(BINARY) $(SPEED_FLAGS)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: test build lint clean
