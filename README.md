@@ -96,7 +96,8 @@ with the ihp-sg13g2 platform.
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab formal test mutants_unit` (the mutants caught by a unit
-testbench).
+testbench). On 2 cores of a shared machine it took 48 minutes, of which the
+top-level tests took 26 and their testbench build 12.
 
 ## Measured results
 
