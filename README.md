@@ -97,7 +97,9 @@ with the ihp-sg13g2 platform.
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab formal test mutants`, so every row of the mutant table,
-the two eqy proofs included, runs in CI.
+the two eqy proofs included, runs in CI. On 2 cores of a shared machine
+`make lint elab formal test mutants_unit` took 48 minutes, of which the
+top-level tests took 26 and their testbench build 12.
 
 ## Measured results
 
