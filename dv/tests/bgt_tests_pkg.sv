@@ -907,9 +907,19 @@ package bgt_tests_pkg;
   `include "bgt_tests_startup.svh"
   `include "bgt_tests_regs.svh"
   `include "bgt_tests_corner.svh"
+  `include "bgt_tests_trace.svh"
 
   task automatic run_test(bgt_tb_env env, string name);
+    int trace_interval;
     env.cycles(1);
+    if ($value$plusargs("MODEL_TRACE=%d", trace_interval))
+      fork
+        model_trace(env, trace_interval);
+      join_none
+    if ($test$plusargs("SIDE_REGS"))
+      fork
+        side_writes(env);
+      join_none
     case (name)
       "smoke": test_smoke(env);
       "ideal_0m": test_ideal(env, "0m");

@@ -173,7 +173,7 @@ known issues).
 
 | Issue | Reason |
 |---|---|
-| The follower at 0 m with the nominal signal level qualifies in SILENT but not again in TRAINING: after the blind echo steps the pairs stay between 8 and 16 dB in step 7 (`startup_follower_0m`, and `phase_wraps`, `data_transition`, `follower_reset`, which start the same way, are listed in `dv/tests/known_failures.txt`) | not found yet. The same follower near full scale and at 50 m passes, and the double-precision LMS model with idealized timing reaches OK at 0 m, so the fault lies in the interplay of the timing loop with the equalizer's acquisition in TRAINING |
+| The follower at 0 m with the nominal signal level qualifies in SILENT but not again in TRAINING (`startup_follower_0m`, and `phase_wraps`, `data_transition`, `follower_reset`, which start the same way, are listed in `dv/tests/known_failures.txt`) | the blind echo steps leave the slicer SNR at 6 to 8 dB, and the FFE, adapting from the slicer error in step 6, takes one or two pairs into the state of least output power that the leader shows at 50 and 100 m (taps next to the main tap near -0.4 to -0.6, gain trim rising to 7 to 8.4). The state persists with the timing loop driven by a good pair alone. With every pair in TIMING_PAIRS the tap terms of the stuck pairs wind the loop's frequency to FREQ_LIMIT, and because the pairs do not all fail at once the loop never coasts. Holding the FFE in step 6, with echo and NEXT adapting from the residual as in the leader's step 12, made `startup_follower_0m` pass but not `follower_reset`, so no schedule change is taken yet |
 | The follower at 100 m stays in SILENT: pair 1 stays near 12 dB and pair 2 near 18 dB with the loop locked (`startup_follower_100m` listed) | the loop picks one phase for all four pairs, and a pair whose pulse then has two nearly equal samples at its peak starts with a closed eye, as for the leader below |
 | The leader does not reach OK at 100 m, and at 50 m pair 0 still makes decision errors shortly after OK (`startup_leader_50m`, `startup_leader_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at the leader's fixed phase two nearly equal samples at pair 0's pulse peak close the eye at the start of acquisition, and an FFE adapting on such decisions falls into a state of least output power. Holding the FFE in step 12 fixed 0 m and 50 m in the double-precision model and at the top level; 100 m is still stuck in the model too. A main-tap position per pair does not help, because the starting delay moves with it |
 | After a leader start-up at 0 m pairs 1 to 3 end 0.6 to 1.2 dB below the LMS model (`startup_snr_0m` listed) | the model file of `make test` is a follower run with idealized timing, so the test does not compare the same schedule |
