@@ -189,7 +189,7 @@ known issues).
 |---|---|
 | The follower at 0 m with the nominal signal level qualifies in SILENT but not again in TRAINING (`startup_follower_0m`, and `phase_wraps`, `follower_reset`, which start the same way, are listed in `dv/tests/known_failures.txt`). The same stall hits the follower at 50 m and near full scale in some runs: at 50 m with the partner at 0 ppm and the halved schedule (`data_transition`), at 0 m near full scale with another seed (`data_transition_full_scale`), and at 50 m in the start after a reset (`follower_reset_50m`), with one or two pairs held near 6 dB. Best figures: `startup_follower_50m` (49,196 symbols), `full_scale_startup_follower` (47,332 symbols) and `data_transition_50m` pass | the blind echo steps leave the slicer SNR at 6 to 8 dB, and the FFE, adapting from the slicer error in step 6, takes one or two pairs into the state of least output power that the leader shows at 50 and 100 m (taps next to the main tap near -0.4 to -0.6, gain trim rising to 7 to 8.4). The state persists with the timing loop driven by a good pair alone. With every pair in TIMING_PAIRS the tap terms of the stuck pairs wind the loop's frequency to FREQ_LIMIT, and because the pairs do not all fail at once the loop never coasts. Whether a run escapes depends on the stimulus. Holding the FFE in step 6, with echo and NEXT adapting from the residual as in the leader's step 12, made `startup_follower_0m` pass but not `follower_reset`, so no schedule change is taken. A fix needs a better echo floor before the FFE trusts decisions, and failing pairs kept out of the timing detector |
 | The follower at 100 m stays in SILENT: pair 1 stays near 12 dB and pair 2 near 18 dB with the loop locked (`startup_follower_100m` listed) | the loop picks one phase for all four pairs, and a pair whose pulse then has two nearly equal samples at its peak starts with a closed eye, as for the leader below |
-| The leader does not reach OK at 100 m, and at 50 m pair 0 still makes decision errors shortly after OK (`startup_leader_50m`, `startup_leader_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at the leader's fixed phase two nearly equal samples at pair 0's pulse peak close the eye at the start of acquisition, and an FFE adapting on such decisions falls into a state of least output power. Holding the FFE in step 12 fixed 0 m and 50 m in the double-precision model and at the top level; 100 m is still stuck in the model too. A main-tap position per pair does not help, because the starting delay moves with it. Other starts were tried in the double-precision LMS model: a starting DFE tap 1, a slower FFE step, updates on the outer decisions only and short maxwait retries left pair 0 stuck. A reset FFE with tap 5 at -0.5 brought the leader up at 100 m in the model, but at the top level it kept the follower at 50 m and near full scale in SILENT, because the timing detector's tap term starts biased by it, and in the model it cost 1.4 to 1.9 dB at 0 m, so it is not taken. The best figure at 100 m is pair 0 near 7 dB with pairs 1 to 3 near 20 dB (`startup_leader_100m`) |
+| The leader does not reach OK at 100 m, and at 50 m pair 0 still makes decision errors shortly after OK (`startup_leader_50m`, `startup_leader_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at the leader's fixed phase two nearly equal samples at pair 0's pulse peak close the eye at the start of acquisition, and an FFE adapting on such decisions falls into a state of least output power. Holding the FFE in step 12 fixed 0 m and 50 m in the double-precision model and at the top level; 100 m is still stuck in the model too. A main-tap position per pair does not help, because the starting delay moves with it. Other starts were tried in the double-precision LMS model: a starting DFE tap 1, a slower FFE step, updates on the outer decisions only and short maxwait retries left pair 0 stuck. A reset FFE with tap 5 at -0.5 brought the leader up at 100 m in the model, but at the top level it kept the follower at 50 m and near full scale in SILENT, because the timing detector's tap term starts biased by it, and in the model it lowered the SNR reached at 0 m and 50 m, so it is not taken. The best figure at 100 m is pair 0 near 7 dB with pairs 1 to 3 near 20 dB (`startup_leader_100m`) |
 | `role_change` fails: with the halved schedule both changes reach DATA with a pair still converging (13.8 and 14.7 dB) and make decision errors soon after, and in `role_change_full_scale` the change back to leader leaves pair 0 at 6.2 dB (listed) | Loc_rcvr_status goes OK in TRAINING once every pair is below MSE_OK_TRAINING, which is about 15 dB at reset, and PAM5 at 15 dB has a symbol error rate of a few percent. Raising MSE_OK_TRAINING and MSE_OK_PAM5 to 22 dB (0x0003_3B00) made `role_change` and `startup_leader_50m` pass but stalled `startup_follower_50m` in step 7, the fault above, so the reset values are unchanged. The stuck pair of `role_change_full_scale` is the leader's fixed-phase fault below |
 | The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at 50 m neither LMS run settles within 65,536 cycles of DATA (pair 0 of the follower run, pair 3 of the leader run), and the block is 0.6 to 0.7 dB below the follower run on its settled pairs 1 and 2 and 1.48 dB below the leader run on pair 2. At 100 m the block's pairs 0 and 2 end 6 to 9 dB below the settled follower run while matching the fixed-point reference model bit for bit, and in the leader start-up the block and the model both hold pair 0 near 7.2 dB without reaching DATA, so that comparison says nothing |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
