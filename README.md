@@ -134,6 +134,8 @@ The figures come from one `make test` run of the current design (seeds of
 | The same, leader at 0 m near full scale, with the gain trim starting at half, and after a replug | at most 300,000 symbols | 74,532, 73,158 and 70,596 symbols | `make test` (`full_scale_startup_leader`, `startup_half_gain`, `replug_retrain`) |
 | The same, loop-timed follower at 50 m, partner at -150 ppm, measured at the second OK | at most 300,000 symbols | 49,196 symbols, then 16,000 symbols of DATA with no decision error, 1 forward and 9 backward wraps absorbed | `make test` (`startup_follower_50m`) |
 | The same, follower at 0 m near full scale, partner at +150 ppm | at most 300,000 symbols | 47,332 symbols, 30.2 to 35.8 dB in DATA, 16 forward and 9 backward wraps | `make test` (`full_scale_startup_follower`) |
+| Phase wraps of the loop-timed follower at 0 m near full scale, partner at +150 ppm, then a new start at -150 ppm | every wrap absorbed, slip counters equal to the wraps | 3 forward and 3 backward wraps, each between two cycles, 80,000 decisions per run and 592 around each wrap with none wrong, CNT_SLIP equal to the wraps of the port and the interpolator | `make test` (`phase_wraps_full_scale`) |
+| Follower's phase command at the change from TRAINING to DATA, 50 m, partner at -150 ppm | a few codes, status stays OK | at most 1.6 codes off the partner's clock over 4,096 cycles of DATA (the test's limit is 4), no status drop | `make test` (`data_transition_50m`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
 | Deliberate test bugs of `dv/mutants/mutants.tsv` caught | every row killed or proven equivalent, at most two waived | 28 of 30 killed, rows 7 and 27 proven equivalent with eqy, none waived, in 686 s | `make mutants` |
 
