@@ -11,10 +11,12 @@ AFE gain loop. The block ends at PAM5 soft symbols and decisions.
 
 Every unit is built at full size and wired at the top level, and every output
 and register is checked cycle by cycle against the fixed-point reference model.
-The leader reaches Loc_rcvr_status OK at 0 m and 50 m, and the loop-timed
-follower at 50 m and at 0 m near full scale, within the start-up target. The
-follower at 0 m with the nominal level and at 100 m, and the leader at 100 m,
-do not yet start up (see [Known issues](#known-issues)).
+The leader reaches Loc_rcvr_status OK at 0 m within the start-up target, and at
+50 m with decision errors early in DATA. The loop-timed follower reaches OK at
+50 m and at 0 m near full scale in the listed runs, but its equalizer can stall
+in TRAINING depending on the stimulus, and it does not start up at 0 m with the
+nominal level or at 100 m. The leader does not start up at 100 m (see
+[Known issues](#known-issues)).
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
