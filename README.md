@@ -199,6 +199,8 @@ known issues).
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level. In `startup_snr` the block runs its own gain loop, and the leader holds its phase in both |
 | Timing closure at 62.5 MHz is not reached before placement. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -1.29 ns at the slow corner (total -39.8 ns) after 14,497 buffers on the nets above a fanout of 16, and -5.22 ns with the nets unbuffered | two paths still fail after buffering: the timing loop's frequency update, -1.29 ns from a registered decision through the detector tree, the scale, the rounding of the integral step and the clamped frequency adder, and the FFE's gain-trim update, -0.28 ns from the stored gain trim back to itself. Every other unit meets 16 ns (sequencer +0.68 ns, DFE +2.36 ns, echo +5.55 ns, NEXT +5.67 ns). Both paths are updates that the specification computes in one cycle, so closing them needs a stated extra cycle of latency in the loop, or a restructured adder; this is the second attempt at the clock, so the miss is listed here |
+| A step of the partner's clock from -150 to +150 ppm (or back) in DATA makes the follower decide wrongly 90 to 200 cycles after the step and drops the status about 2,500 cycles later | seen in runs of the new wrap tests before they were changed to two starts at opposite offsets; not a test in the suite, because the requirement's clocks drift slowly. The loop's phase error after 90 cycles is only about 7 codes, so the early errors are not explained yet |
+| The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop and no TRAINING step acquires; the specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | stated in the specification; TARGET is 0 at reset |
 | The restructured sequencer average (both symbols folded into one sum, +1.9 ns in unit synthesis) is not in the design | its equivalence proof with the current version did not finish (ABC and bitwuzla timed out on the squares), and an unproven change is not taken |
