@@ -330,8 +330,7 @@ def run_unit(row, copy, build, timeout, select=0):
     log_path = os.path.join(build, f"run_{select}.log" if select else "run.log")
     command = f"make -C dv/unit/{row['test'].split(':', 1)[1]} test BUILD_DIR={build}/unit"
     if select:
-        # Repeat the testbench's own run flags, with the row's select added
-        command += f" RUN_FLAGS='+verilator+rand+reset+2 +verilator+seed+1 +{SCHEMA_PLUSARG}={select}'"
+        command += f" RUN_PLUSARGS=+{SCHEMA_PLUSARG}={select}"
     status = run_logged(command, copy, log_path, timeout * 4)
     if status is None:
         return "timeout"

@@ -27,12 +27,13 @@ SPEED_FLAGS := -fno-inline-funcs-eager --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
 BUILD_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
   -j 0 -Wno-fatal --top-module $(TOP) --Mdir $(BUILD_ABS)/obj -o $(BINARY) $(SPEED_FLAGS)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+RUN_PLUSARGS ?=
 
 .PHONY: test build lint clean
 
 test: $(BINARY)
 	@echo "bgt_dfe_tb: run with initial-state seed $(SEED), log $(LOG)"
-	@status=0; $(BINARY) $(RUN_FLAGS) > $(LOG) 2>&1 || status=$$?; \
+	@status=0; $(BINARY) $(RUN_FLAGS) $(RUN_PLUSARGS) > $(LOG) 2>&1 || status=$$?; \
 	grep -E '^(test |PASS|FAIL|  ERROR|  PAM5|  LMS|  symbol set|        inputs|%Error|%Warning|\[)' $(LOG) | head -200; \
 	if grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(LOG); then \
 	  tail_line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LOG) | tail -1); \
