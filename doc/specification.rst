@@ -929,6 +929,19 @@ start from winding the frequency past the one-code slew of the command. The
 limit is applied by the ACQUIRE and TRACK updates only, so after ``L`` is
 lowered ``|I|`` can stay above it until the next such update.
 
+The detector is pipelined over two registers, because the detector sum, the
+scale and the loop update do not fit one cycle. ``Z[c]`` and ``Q[c]`` are
+registered at the end of cycle ``c``. In cycle ``c + 1`` the scaled error
+``D[c]`` is formed from them, with ``SCALE`` and ``TARGET`` of the symbol set
+held in cycle ``c + 1``, and registered at the end of that cycle. The ACQUIRE
+and TRACK updates at the end of cycle ``c + 2`` use it, so in the equations
+above the update at the end of cycle ``c`` uses ``D[c - 2]`` together with the
+mode, ``KP``, ``KI`` and ``L`` of cycle ``c``. Both registers load in every cycle,
+whatever the mode, and are cleared by reset and by a reinitialization of the
+loop, so the two updates that follow either use ``D = 0``. The detector adds
+two cycles to the loop latency, and the double-precision model has the same
+delay.
+
 ``KP`` and ``KI`` are the acquire or the track gains of TIMING_GAIN. A clamp of
 ``I`` counts in CNT_FREQ_CLAMP. The leader always holds. With no pair in
 TIMING_PAIRS, or SCALE 0, ``D`` is ``-TARGET``.
