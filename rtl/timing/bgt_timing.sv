@@ -64,11 +64,14 @@ module bgt_timing
   detector_sum_t [NUM_PAIRS-1:0][1:0][TAP_TERMS-1:0] detector_tap_term;
   logic [NUM_PAIRS-1:0][1:0][TAP_TERMS-1:0] detector_tap_carry;
   detector_sum_t detector_scale_sum;
+  detector_sum_t detector_scale_sum_s1;
   // The scaled sum keeps its bits above the scale fraction only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [DETECTOR_SCALED_W-1:0] detector_error_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
   detector_t detector_loop_error;
+  detector_t detector_loop_error_s2;
+  logic detector_load;
   logic [TIMING_SCALE_W-1:0] set_scale;
   logic signed [TIMING_TARGET_W-1:0] set_target;
 
@@ -243,16 +246,43 @@ module bgt_timing
     end
   end
 
-  // Scale and offset by the symbol set of this cycle
+  // Load both detector registers in every cycle, whatever the mode
+  assign detector_load = 1'b1;
+
+  // Register 8 * Z - Q
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      detector_scale_sum_s1 <= '0;
+    end else if (seq_tr_reinit) begin
+      detector_scale_sum_s1 <= '0;
+    end else if (detector_load) begin
+      detector_scale_sum_s1 <= detector_scale_sum;
+    end
+  end
+
+  // Scale and offset by the symbol set of the cycle after the sum
   // The target is subtracted before the scale fraction is dropped, which gives the same
   // result because it is a whole multiple of the fraction, and saves one adder.
   assign set_scale = reg_tr_config.scale[top_tr_training];
   assign set_target = reg_tr_config.target[top_tr_training];
 
-  assign detector_error_scaled = DETECTOR_SCALED_W'(detector_scale_sum) * $signed(
+  assign detector_error_scaled = DETECTOR_SCALED_W'(detector_scale_sum_s1) * $signed(
       {1'b0, set_scale}
   ) - (DETECTOR_SCALED_W'(set_target) <<< TIMING_SCALE_SHIFT);
   assign detector_loop_error = DETECTOR_W'(detector_error_scaled >>> TIMING_SCALE_SHIFT);
+
+  // Register D for the loop update of the next cycle
+  // A reinitialization clears the sum as well, so the scaled error formed from it in the next
+  // cycle is -TARGET and not 0.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      detector_loop_error_s2 <= '0;
+    end else if (seq_tr_reinit) begin
+      detector_loop_error_s2 <= '0;
+    end else if (detector_load) begin
+      detector_loop_error_s2 <= detector_loop_error;
+    end
+  end
 
   // Pick the gains of the mode
   assign loop_active = (seq_tr_mode == TIMING_ACQUIRE) || (seq_tr_mode == TIMING_TRACK);
@@ -261,7 +291,7 @@ module bgt_timing
   assign loop_ki = loop_acquire ? reg_tr_config.ki_acquire : reg_tr_config.ki_track;
 
   // Round the integral and proportional steps of D * 256
-  assign loop_step_error = LOOP_STEP_W'(detector_loop_error) <<< LOOP_STEP_SHIFT;
+  assign loop_step_error = LOOP_STEP_W'(detector_loop_error_s2) <<< LOOP_STEP_SHIFT;
   assign {loop_integral_floor, loop_integral_up} = round_step(loop_step_error, loop_ki);
   assign {loop_proportional_floor, loop_proportional_up} = round_step(loop_step_error, loop_kp);
 

@@ -24,7 +24,9 @@ module bgt_timing_checker
     input logic                                           tr_reg_limit,
     input logic                                           tr_reg_freq_clamp,
     input logic signed    [DETECTOR_SUM_W-1:0]            detector_scale_sum,
-    input logic signed    [    DETECTOR_W-1:0]            detector_loop_error
+    input logic signed    [DETECTOR_SUM_W-1:0]            detector_scale_sum_s1,
+    input logic signed    [    DETECTOR_W-1:0]            detector_loop_error,
+    input logic signed    [    DETECTOR_W-1:0]            detector_loop_error_s2
 );
 
   localparam longint FREQ_MAX = (64'sd1 << (TIMING_FREQ_W - 1)) - 1;
@@ -45,8 +47,10 @@ module bgt_timing_checker
   longint tap_term[NUM_PAIRS];
   longint tap_sum;
   longint difference_expected;
+  longint difference_held;
   longint scaled_expected;
   longint detector_expected;
+  longint detector_held;
   longint freq_limit;
   afe_phase_t phase_last;
   afe_phase_t phase_step;
@@ -99,9 +103,27 @@ module bgt_timing_checker
       end
     end
     difference_expected = 8 * detector_sum - tap_sum;
-    scaled_expected = difference_expected * longint'(reg_tr_config.scale[top_tr_training]);
+  end
+
+  // Scale the sum of the previous cycle with the symbol set of this cycle
+  always_comb begin
+    scaled_expected = difference_held * longint'(reg_tr_config.scale[top_tr_training]);
     detector_expected = (scaled_expected >>> TIMING_SCALE_SHIFT) -
         longint'($signed(reg_tr_config.target[top_tr_training]));
+  end
+
+  // Hold the sum and D one cycle each, cleared with the loop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      difference_held <= 0;
+      detector_held   <= 0;
+    end else if (seq_tr_reinit) begin
+      difference_held <= 0;
+      detector_held   <= 0;
+    end else begin
+      difference_held <= difference_expected;
+      detector_held   <= detector_expected;
+    end
   end
 
   assign freq_limit = longint'(reg_tr_config.freq_limit) <<< TIMING_FREQ_FRAC;
@@ -124,14 +146,14 @@ module bgt_timing_checker
       loop_kp = int'(reg_tr_config.kp_track);
       loop_ki = int'(reg_tr_config.ki_track);
     end
-    freq_sum = longint'(tr_reg_freq) + round_even(detector_expected * 256, loop_ki);
+    freq_sum = longint'(tr_reg_freq) + round_even(detector_held * 256, loop_ki);
     freq_expected = (freq_sum > freq_limit) ? freq_limit : (freq_sum < -freq_limit) ? -freq_limit :
         freq_sum;
     freq_clamp_expected = (freq_sum != freq_expected);
     phase_coast_expected = TIMING_PHASE_W
         '(longint'(tr_reg_phase) + round_even(longint'(tr_reg_freq), TIMING_FREQ_FRAC));
     phase_expected = phase_coast_expected +
-        TIMING_PHASE_W'(round_even(detector_expected * 256, loop_kp));
+        TIMING_PHASE_W'(round_even(detector_held * 256, loop_kp));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,6 +225,9 @@ module bgt_timing_checker
   a_difference_value :
   assert property (longint'(detector_scale_sum) == difference_expected);
 
+  a_difference_held :
+  assert property (longint'(detector_scale_sum_s1) == difference_held);
+
   a_scaled_bound :
   assert property (scaled_expected < SCALED_BOUND && scaled_expected >= -SCALED_BOUND);
 
@@ -211,6 +236,13 @@ module bgt_timing_checker
 
   a_detector_value :
   assert property (longint'(detector_loop_error) == detector_expected);
+
+  a_detector_held :
+  assert property (longint'(detector_loop_error_s2) == detector_held);
+
+  // Clear both detector registers with the loop
+  a_detector_reinit :
+  assert property (seq_tr_reinit |=> detector_scale_sum_s1 == '0 && detector_loop_error_s2 == '0);
 
   // Keep the frequency inside its clamp
   a_freq_range :
@@ -351,5 +383,7 @@ bind bgt_timing bgt_timing_checker u_timing_checker (
     .tr_reg_limit          (tr_reg_limit),
     .tr_reg_freq_clamp     (tr_reg_freq_clamp),
     .detector_scale_sum    (detector_scale_sum),
-    .detector_loop_error   (detector_loop_error)
+    .detector_scale_sum_s1 (detector_scale_sum_s1),
+    .detector_loop_error   (detector_loop_error),
+    .detector_loop_error_s2(detector_loop_error_s2)
 );
