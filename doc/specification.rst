@@ -938,12 +938,11 @@ and TRACK updates at the end of cycle ``c + 2`` use it, so in the equations
 above the update at the end of cycle ``c`` uses ``D[c - 2]`` together with the
 mode, ``KP``, ``KI`` and ``L`` of cycle ``c``. Both registers load in every cycle,
 whatever the mode, and are cleared by reset and by a reinitialization of the
-loop. After a reinitialization in cycle ``c`` the update at the end of cycle
-``c + 1`` uses ``D = 0``, and the one at the end of cycle ``c + 2`` uses the
-scaled error of the cleared sum, which is ``-TARGET`` of the symbol set held in
-cycle ``c + 1``. Reset acts in the same way, with the first cycle after its
-release as cycle ``c + 1``. The detector adds two cycles to the loop latency,
-and the double-precision model has the same delay.
+loop. A cleared sum register gives ``D = 0`` in the next cycle, not
+``-TARGET``, so after a reinitialization in cycle ``c`` the updates at the end
+of cycles ``c + 1`` and ``c + 2`` both use ``D = 0``, whatever TARGET is. After
+reset the same holds for the first two cycles. The detector adds two cycles to
+the loop latency, and the double-precision model has the same delay.
 
 ``KP`` and ``KI`` are the acquire or the track gains of TIMING_GAIN. A clamp of
 ``I`` counts in CNT_FREQ_CLAMP. The leader always holds. With no pair in

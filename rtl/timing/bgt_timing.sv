@@ -65,6 +65,7 @@ module bgt_timing
   logic [NUM_PAIRS-1:0][1:0][TAP_TERMS-1:0] detector_tap_carry;
   detector_sum_t detector_scale_sum;
   detector_sum_t detector_scale_sum_s1;
+  logic detector_scale_valid_s1;
   // The scaled sum keeps its bits above the scale fraction only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [DETECTOR_SCALED_W-1:0] detector_error_scaled;
@@ -250,13 +251,17 @@ module bgt_timing
   assign detector_load = 1'b1;
 
   // Register 8 * Z - Q
+  // The valid flag is cleared with the sum, so a cleared sum gives D = 0 and not -TARGET.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      detector_scale_sum_s1 <= '0;
+      detector_scale_sum_s1   <= '0;
+      detector_scale_valid_s1 <= 1'b0;
     end else if (seq_tr_reinit) begin
-      detector_scale_sum_s1 <= '0;
+      detector_scale_sum_s1   <= '0;
+      detector_scale_valid_s1 <= 1'b0;
     end else if (detector_load) begin
-      detector_scale_sum_s1 <= detector_scale_sum;
+      detector_scale_sum_s1   <= detector_scale_sum;
+      detector_scale_valid_s1 <= 1'b1;
     end
   end
 
@@ -269,11 +274,10 @@ module bgt_timing
   assign detector_error_scaled = DETECTOR_SCALED_W'(detector_scale_sum_s1) * $signed(
       {1'b0, set_scale}
   ) - (DETECTOR_SCALED_W'(set_target) <<< TIMING_SCALE_SHIFT);
-  assign detector_loop_error = DETECTOR_W'(detector_error_scaled >>> TIMING_SCALE_SHIFT);
+  assign detector_loop_error = detector_scale_valid_s1 ?
+      DETECTOR_W'(detector_error_scaled >>> TIMING_SCALE_SHIFT) : '0;
 
   // Register D for the loop update of the next cycle
-  // A reinitialization clears the sum as well, so the scaled error formed from it in the next
-  // cycle is -TARGET and not 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       detector_loop_error_s2 <= '0;

@@ -48,6 +48,7 @@ module bgt_timing_checker
   longint tap_sum;
   longint difference_expected;
   longint difference_held;
+  logic difference_valid;
   longint scaled_expected;
   longint detector_expected;
   longint detector_held;
@@ -110,19 +111,25 @@ module bgt_timing_checker
     scaled_expected = difference_held * longint'(reg_tr_config.scale[top_tr_training]);
     detector_expected = (scaled_expected >>> TIMING_SCALE_SHIFT) -
         longint'($signed(reg_tr_config.target[top_tr_training]));
+    if (!difference_valid) begin
+      detector_expected = 0;
+    end
   end
 
   // Hold the sum and D one cycle each, cleared with the loop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       difference_held <= 0;
-      detector_held   <= 0;
+      difference_valid <= 1'b0;
+      detector_held <= 0;
     end else if (seq_tr_reinit) begin
       difference_held <= 0;
-      detector_held   <= 0;
+      difference_valid <= 1'b0;
+      detector_held <= 0;
     end else begin
       difference_held <= difference_expected;
-      detector_held   <= detector_expected;
+      difference_valid <= 1'b1;
+      detector_held <= detector_expected;
     end
   end
 
@@ -240,9 +247,12 @@ module bgt_timing_checker
   a_detector_held :
   assert property (longint'(detector_loop_error_s2) == detector_held);
 
-  // Clear both detector registers with the loop
+  // Clear both detector registers with the loop, and use D = 0 in the two updates after it
   a_detector_reinit :
   assert property (seq_tr_reinit |=> detector_scale_sum_s1 == '0 && detector_loop_error_s2 == '0);
+
+  a_detector_reinit_next :
+  assert property (seq_tr_reinit ##1 !seq_tr_reinit |=> detector_loop_error_s2 == '0);
 
   // Keep the frequency inside its clamp
   a_freq_range :
