@@ -12,8 +12,15 @@ class bgt_ref_timing;
   longint freq;
   int     command;
 
-  // Detector output and events of the current cycle
+  // Detector registers held in the current cycle
+  longint sum_held;
+  longint tap_sum_held;
+  bit     sum_cleared;
+  longint error_held;
+
+  // Detector terms of this cycle, the scaled error formed in it and the one its update used
   longint detector;
+  longint detector_used;
   longint tap_sum;
   longint tap_term      [NUM_PAIRS];
   bit     slip_forward;
@@ -29,7 +36,9 @@ class bgt_ref_timing;
     phase_acc = 0;
     freq = 0;
     command = 0;
+    clear_detector();
     detector = 0;
+    detector_used = 0;
     tap_sum = 0;
     foreach (tap_term[pair]) tap_term[pair] = 0;
     slip_forward = 0;
@@ -38,12 +47,22 @@ class bgt_ref_timing;
     freq_clamp = 0;
   endfunction
 
+  // Clear both detector registers. A cleared sum register gives D = 0 rather than -TARGET, so
+  // that both updates after a reset or a reinitialization use D = 0.
+  function void clear_detector();
+    sum_held = 0;
+    tap_sum_held = 0;
+    sum_cleared = 1;
+    error_held = 0;
+  endfunction
+
   function longint wrap(longint value, longint modulus);
     return ((value % modulus) + modulus) % modulus;
   endfunction
 
   // One cycle; residual and decision hold r and a of 2n - 1, 2n and 2n + 1 for each pair, and
-  // the taps are the used d[1], c[P-1] and c[P+1] of each pair as held in this cycle
+  // the taps are the used d[1], c[P-1] and c[P+1] of each pair as held in this cycle. The update
+  // uses D of two cycles before, and SCALE and TARGET scale the sums of the cycle before.
   function void step(bgt_ref_regs regs, int mode, bit training, int residual[NUM_PAIRS][3],
                      int decision[NUM_PAIRS][3], int first_tap[NUM_PAIRS],
                      int precursor_tap[NUM_PAIRS], int postcursor_tap[NUM_PAIRS], bit load,
@@ -76,18 +95,21 @@ class bgt_ref_timing;
       end
       tap_sum += tap_term[pair] * weight;
     end
-    detector   = rshift((8 * sum - tap_sum) * scale, 7) - target;
+
+    // Scale the sums registered in the previous cycle
+    detector = sum_cleared ? 0 : rshift((8 * sum_held - tap_sum_held) * scale, 7) - target;
+    detector_used = error_held;
 
     // Loop update of this mode
     freq_clamp = 0;
     if (mode == int'(TIMING_ACQUIRE) || mode == int'(TIMING_TRACK)) begin
       int     kp = regs.field(ADDR_TIMING_GAIN, mode == int'(TIMING_ACQUIRE) ? 0 : 10, 5);
       int     ki = regs.field(ADDR_TIMING_GAIN, mode == int'(TIMING_ACQUIRE) ? 5 : 15, 5);
-      longint unclamped = freq + rnde(detector * 256, ki);
+      longint unclamped = freq + rnde(detector_used * 256, ki);
       next_freq = clamp(unclamped, -freq_limit, freq_limit);
       freq_clamp = next_freq != unclamped;
-      next_phase =
-          wrap(phase_acc + rnde(freq, FREQ_EXTRA_FRAC) + rnde(detector * 256, kp), PHASE_MODULUS);
+      next_phase = wrap(phase_acc + rnde(freq, FREQ_EXTRA_FRAC) + rnde(detector_used * 256, kp),
+                        PHASE_MODULUS);
     end else if (mode == int'(TIMING_COAST)) begin
       next_phase = wrap(phase_acc + rnde(freq, FREQ_EXTRA_FRAC), PHASE_MODULUS);
     end
@@ -106,11 +128,18 @@ class bgt_ref_timing;
       command = (command + COMMAND_MODULUS - 1) % COMMAND_MODULUS;
     end
 
+    // Load both detector registers in every mode
+    sum_held = sum;
+    tap_sum_held = tap_sum;
+    sum_cleared = 0;
+    error_held = detector;
+
     // An AFE write replaces the phase update only, a restart wins over both
     if (load) next_phase = initial_phase;
     if (reinit) begin
       next_phase = initial_phase;
       next_freq  = 0;
+      clear_detector();
     end
     phase_acc = next_phase;
     freq = next_freq;
