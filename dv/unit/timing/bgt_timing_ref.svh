@@ -20,11 +20,21 @@ class bgt_timing_ref;
   int residual_last[bgt_pkg::NUM_PAIRS];
   int decision_last[bgt_pkg::NUM_PAIRS];
 
-  // Detector output, Q and the terms of the last step, for reports and coverage
+  // Detector registers: Z and Q of the previous cycle, and the D formed from them
+  longint sum_held;
+  longint tap_sum_held;
+  bit sum_cleared;
+  longint error_held;
+
+  // Detector terms of the last step, the D it formed and the D its update used
   longint detector;
+  longint detector_used;
+  longint sum;
   longint tap_sum;
   longint tap_term[bgt_pkg::NUM_PAIRS];
   int weight[bgt_pkg::NUM_PAIRS];
+  longint pair_sum[bgt_pkg::NUM_PAIRS];
+  longint pair_tap_sum[bgt_pkg::NUM_PAIRS];
 
   function new();
     reset();
@@ -38,14 +48,28 @@ class bgt_timing_ref;
     slip_backward = 0;
     limit = 0;
     freq_clamp = 0;
+    clear_pipeline();
     detector = 0;
+    detector_used = 0;
+    sum = 0;
     tap_sum = 0;
     foreach (residual_last[p]) begin
       residual_last[p] = 0;
       decision_last[p] = 0;
       tap_term[p] = 0;
       weight[p] = 0;
+      pair_sum[p] = 0;
+      pair_tap_sum[p] = 0;
     end
+  endfunction
+
+  // Clear both detector registers. The cleared sums give D = 0 rather than -TARGET, so that the
+  // two updates after a reset or a reinitialization both use D = 0.
+  function void clear_pipeline();
+    sum_held = 0;
+    tap_sum_held = 0;
+    sum_cleared = 1;
+    error_held = 0;
   endfunction
 
   // Divide by a power of two, rounding to the nearest quotient and a tie to the even one
@@ -71,17 +95,18 @@ class bgt_timing_ref;
   function longint detector_sum(int residual[bgt_pkg::NUM_PAIRS][bgt_pkg::LANES],
                                 int decision[bgt_pkg::NUM_PAIRS][bgt_pkg::LANES],
                                 bit [bgt_pkg::NUM_PAIRS-1:0] pairs);
-    longint sum = 0;
+    longint total = 0;
     for (int p = 0; p < bgt_pkg::NUM_PAIRS; p++) begin
+      pair_sum[p] = 0;
       for (int l = 0; l < bgt_pkg::LANES; l++) begin
-        longint term = longint'(residual[p][l]) * decision_last[p] -
+        pair_sum[p] += longint'(residual[p][l]) * decision_last[p] -
             longint'(residual_last[p]) * decision[p][l];
-        if (pairs[p]) sum += term;
         residual_last[p] = residual[p][l];
         decision_last[p] = decision[p][l];
       end
+      if (pairs[p]) total += pair_sum[p];
     end
-    return sum;
+    return total;
   endfunction
 
   // One cycle: inputs held in the cycle, state written at its end
@@ -91,7 +116,6 @@ class bgt_timing_ref;
                      int postcursor_tap[bgt_pkg::NUM_PAIRS], bit training,
                      bgt_pkg::timing_mode_e mode, bit reinit, bit load, int phase_init,
                      bgt_pkg::timing_config_t settings);
-    longint sum;
     int gain_kp;
     int gain_ki;
     longint freq_sum;
@@ -107,13 +131,20 @@ class bgt_timing_ref;
       tap_term[p] = longint'(first_tap[p]) - longint'(precursor_tap[p]) +
           longint'(postcursor_tap[p]);
       weight[p] = decision_last[p] * decision_last[p] + decision[p][0] * decision[p][0];
-      if (settings.pairs[p]) tap_sum += tap_term[p] * longint'(weight[p]);
+      pair_tap_sum[p] = tap_term[p] * longint'(weight[p]);
+      if (settings.pairs[p]) tap_sum += pair_tap_sum[p];
     end
 
-    // Detector
+    // Sums of this cycle
     sum = detector_sum(residual, decision, settings.pairs);
-    detector = (((8 * sum - tap_sum) * longint'(settings.scale[set])) >>> 7) -
-        longint'($signed(settings.target[set]));
+
+    // Scale the sums of the previous cycle with the settings of this one
+    if (sum_cleared) detector = 0;
+    else begin
+      detector = (((8 * sum_held - tap_sum_held) * longint'(settings.scale[set])) >>> 7) -
+          longint'($signed(settings.target[set]));
+    end
+    detector_used = error_held;
 
     // Loop update
     gain_kp = (mode == bgt_pkg::TIMING_ACQUIRE) ? int'(settings.kp_acquire) : int'(settings.kp_track);
@@ -122,18 +153,28 @@ class bgt_timing_ref;
     freq_next = freq;
     freq_clamp = 0;
     if (mode == bgt_pkg::TIMING_ACQUIRE || mode == bgt_pkg::TIMING_TRACK) begin
-      freq_sum  = freq + round_even(detector * 256, gain_ki);
+      freq_sum  = freq + round_even(detector_used * 256, gain_ki);
       freq_next = freq_sum;
       if (freq_sum > freq_limit) freq_next = freq_limit;
       if (freq_sum < -freq_limit) freq_next = -freq_limit;
       freq_clamp = (freq_next != freq_sum);
-      phase_next = phase + round_even(freq, FREQ_EXTRA_FRAC) + round_even(detector * 256, gain_kp);
+      phase_next = phase + round_even(freq, FREQ_EXTRA_FRAC) +
+          round_even(detector_used * 256, gain_kp);
     end else if (mode == bgt_pkg::TIMING_COAST) begin
       phase_next = phase + round_even(freq, FREQ_EXTRA_FRAC);
     end
+
+    // Load the detector registers in every mode
+    sum_held = sum;
+    tap_sum_held = tap_sum;
+    sum_cleared = 0;
+    error_held = detector;
+
+    // Reinitialize or load the phase
     if (reinit) begin
       phase_next = longint'(phase_init) << FRAC;
       freq_next  = 0;
+      clear_pipeline();
     end else if (load) begin
       phase_next = longint'(phase_init) << FRAC;
     end

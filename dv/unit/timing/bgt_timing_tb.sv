@@ -39,6 +39,7 @@ module bgt_timing_tb;
   localparam int MODE_FIXED = 0;
   localparam int MODE_RANDOM = 1;
   localparam int MODE_RUNS = 2;
+  localparam int MODE_BURSTS = 3;
 
   typedef struct {
     int residual_style;
@@ -53,6 +54,8 @@ module bgt_timing_tb;
     int reinit_percent;
     int load_percent;
     bit random_config;
+    bit settings_change;
+    bit mask_change;
   } stimulus_t;
 
   // DUT
@@ -154,8 +157,29 @@ module bgt_timing_tb;
   int full_weight_count;
   int freq_tie_count;
   int coast_tie_count;
+  int entry_hold_count;
+  int entry_coast_count;
+  int second_update_count;
+  int exit_count;
+  int cleared_reinit_count;
+  int cleared_reset_count;
+  int settings_count;
+  int mask_count;
+  int load_running_count;
+  int load_cleared_count;
   longint phase_before;
   longint freq_before;
+
+  // Detector registers before the step, and the inputs and mode history of earlier cycles
+  longint sum_held_before;
+  longint tap_sum_held_before;
+  bit cleared_before;
+  timing_config_t config_last;
+  bit training_last;
+  timing_mode_e mode_last = TIMING_HOLD;
+  timing_mode_e mode_before_last = TIMING_HOLD;
+  int cleared_age = 0;
+  bit cleared_by_reset = 1;
 
   // Results
   string test_name;
@@ -283,6 +307,19 @@ module bgt_timing_tb;
     case (stimulus.mode_style)
       MODE_FIXED:  mode_in = stimulus.fixed_mode;
       MODE_RANDOM: mode_in = timing_mode_e'(random_range(0, 3));
+      MODE_BURSTS: begin
+        if (run_left <= 0) begin
+          if (mode_value == TIMING_ACQUIRE || mode_value == TIMING_TRACK) begin
+            mode_value = ($urandom_range(1, 0) == 0) ? TIMING_HOLD : TIMING_COAST;
+            run_left   = random_range(1, 8);
+          end else begin
+            mode_value = ($urandom_range(1, 0) == 0) ? TIMING_ACQUIRE : TIMING_TRACK;
+            run_left   = random_range(1, stimulus.run_length);
+          end
+        end
+        run_left--;
+        mode_in = mode_value;
+      end
       default: begin
         if (run_left <= 0) begin
           mode_value = timing_mode_e'(random_range(0, 3));
@@ -301,6 +338,15 @@ module bgt_timing_tb;
     load_in = random_range(1, 100) <= stimulus.load_percent;
     phase_init_in = random_range(0, CODES - 1);
     if (stimulus.random_config && $urandom_range(3, 0) == 0) config_value = random_config();
+    if (stimulus.settings_change) begin
+      for (int set = 0; set < 2; set++) begin
+        config_value.scale[set]  = TIMING_SCALE_W'(random_range(0, SCALE_MAX));
+        config_value.target[set] = TIMING_TARGET_W'(random_range(-TARGET_MAX - 1, TARGET_MAX));
+      end
+    end
+    if (stimulus.mask_change && $urandom_range(1, 0) == 0) begin
+      config_value.pairs = NUM_PAIRS'($urandom);
+    end
   endfunction
 
   // Drive the inputs of one cycle
@@ -330,8 +376,10 @@ module bgt_timing_tb;
     if (test_errors <= PRINT_LIMIT) begin
       $display("  ERROR %s cycle %0d: %s expected %0d, seen %0d", test_name, cycle, what, expected,
                seen);
-      $display("        mode %0d, reinit %0d, load %0d, phase init %0d, detector %0d, Q %0d",
-               mode_in, reinit_in, load_in, phase_init_in, reference.detector, reference.tap_sum);
+      $display(
+          "        mode %0d, reinit %0d, load %0d, phase init %0d, D used %0d, D formed %0d, Q %0d",
+          mode_in, reinit_in, load_in, phase_init_in, reference.detector_used, reference.detector,
+          reference.tap_sum);
       $display("        first taps %0d %0d %0d %0d, pairs %b, FREQ_LIMIT %0d", first_tap_in[0],
                first_tap_in[1], first_tap_in[2], first_tap_in[3], config_value.pairs,
                config_value.freq_limit);
@@ -400,11 +448,12 @@ module bgt_timing_tb;
     gain_kp = (mode_in == TIMING_ACQUIRE) ? int'(config_value.kp_acquire) :
         int'(config_value.kp_track);
     if (running && gain_ki > 0 && gain_ki < 40 &&
-        (reference.detector & ((64'sd1 << gain_ki) - 1)) == (64'sd1 << (gain_ki - 1))) begin
+        (reference.detector_used & ((64'sd1 << gain_ki) - 1)) == (64'sd1 << (gain_ki - 1))) begin
       tie_count++;
     end
     if (running && gain_kp > 8 && gain_kp < 40 &&
-        (reference.detector & ((64'sd1 << (gain_kp - 8)) - 1)) == (64'sd1 << (gain_kp - 9))) begin
+        (reference.detector_used & ((64'sd1 << (gain_kp - 8)) - 1)) ==
+        (64'sd1 << (gain_kp - 9))) begin
       tie_count++;
     end
     if (!reinit_in && !load_in && reference.phase == 0 && phase_before > HALF_TURN) begin
@@ -413,6 +462,66 @@ module bgt_timing_tb;
     if (!reinit_in && !load_in && phase_before == 0 && reference.phase > HALF_TURN) begin
       exact_wrap_backward_count++;
     end
+    count_pipeline(running);
+  endfunction
+
+  function automatic bit is_running(timing_mode_e mode);
+    return mode == TIMING_ACQUIRE || mode == TIMING_TRACK;
+  endfunction
+
+  // Pipeline coverage: mode entries and exits, cleared updates, settings, masks and loads
+  function automatic void count_pipeline(bit running);
+    int set_last = training_last ? 1 : 0;
+    longint other_sum = 0;
+    longint other_tap_sum = 0;
+    longint other_detector;
+
+    // Mode entries with a nonzero D, and exits
+    if (running && reference.detector_used != 0) begin
+      if (mode_last == TIMING_HOLD) entry_hold_count++;
+      if (mode_last == TIMING_COAST) entry_coast_count++;
+      if (is_running(mode_last) && !is_running(mode_before_last)) second_update_count++;
+    end
+    if (!running && is_running(mode_last)) exit_count++;
+
+    // Updates while the registers still hold their cleared values
+    cleared_age++;
+    if (running && cleared_age <= 2) begin
+      if (cleared_by_reset) cleared_reset_count++;
+      else cleared_reinit_count++;
+    end
+
+    // D that the settings of the previous cycle would have formed
+    if (!cleared_before) begin
+      other_detector = (((8 * sum_held_before - tap_sum_held_before) *
+                         longint'(config_last.scale[set_last])) >>> 7) -
+          longint'($signed(config_last.target[set_last]));
+      if (other_detector != reference.detector) settings_count++;
+    end
+
+    // Sums that the mask of the previous cycle would have given
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (!config_last.pairs[p]) continue;
+      other_sum += reference.pair_sum[p];
+      other_tap_sum += reference.pair_tap_sum[p];
+    end
+    if (other_sum != reference.sum || other_tap_sum != reference.tap_sum) mask_count++;
+
+    // Loads while the loop runs on a nonzero D, and while the registers are cleared
+    if (load_in && !reinit_in) begin
+      if (running && reference.detector_used != 0) load_running_count++;
+      if (cleared_age <= 2) load_cleared_count++;
+    end
+    if (reinit_in) begin
+      cleared_age = 0;
+      cleared_by_reset = 0;
+    end
+
+    // Shift the history
+    mode_before_last = mode_last;
+    mode_last = mode_in;
+    config_last = config_value;
+    training_last = training_in;
   endfunction
 
   // Run cycles: check the registers, drive the next inputs, step the reference
@@ -422,7 +531,10 @@ module bgt_timing_tb;
     if (fresh) make_inputs();
     drive_inputs();
     phase_before = reference.phase;
-    freq_before  = reference.freq;
+    freq_before = reference.freq;
+    sum_held_before = reference.sum_held;
+    tap_sum_held_before = reference.tap_sum_held;
+    cleared_before = reference.sum_cleared;
     reference.step(residual_in, decision_in, first_tap_in, precursor_tap_in, postcursor_tap_in,
                    training_in, mode_in, reinit_in, load_in, phase_init_in, config_value);
     count_cycle();
@@ -453,11 +565,33 @@ module bgt_timing_tb;
     run_cycle(0);
   endtask
 
+  // Drive one traffic cycle with the given mode, reinitialization and load
+  task automatic run_override(timing_mode_e mode, bit reinit = 0, bit load = 0);
+    make_inputs();
+    mode_in   = mode;
+    reinit_in = reinit;
+    load_in   = load;
+    run_cycle(0);
+  endtask
+
+  // Check the loop state after the next rising edge against values the specification gives
+  // directly, without the reference
+  task automatic check_state(string what, longint phase_expected, longint freq_expected);
+    @(posedge clk);
+    #1;
+    compare({what, ": tr_reg_phase"}, phase_expected, longint'(tr_reg_phase));
+    compare({what, ": tr_reg_freq"}, freq_expected, longint'(tr_reg_freq));
+  endtask
+
   // Reset, asserted away from the clock edge, held for the given number of cycles
   task automatic apply_reset(int hold_cycles);
     @(negedge clk);
     #3 rst_n = 0;
     reference.reset();
+    cleared_age = 0;
+    cleared_by_reset = 1;
+    mode_last = TIMING_HOLD;
+    mode_before_last = TIMING_HOLD;
     repeat (hold_cycles) begin
       @(negedge clk);
       check_outputs();
@@ -487,6 +621,8 @@ module bgt_timing_tb;
     stimulus.reinit_percent = reinit_percent;
     stimulus.load_percent = load_percent;
     stimulus.random_config = 0;
+    stimulus.settings_change = 0;
+    stimulus.mask_change = 0;
     run_left = 0;
     extreme_index = 0;
     extreme_sign = 1;
@@ -518,6 +654,16 @@ module bgt_timing_tb;
     full_weight_count = 0;
     freq_tie_count = 0;
     coast_tie_count = 0;
+    entry_hold_count = 0;
+    entry_coast_count = 0;
+    second_update_count = 0;
+    exit_count = 0;
+    cleared_reinit_count = 0;
+    cleared_reset_count = 0;
+    settings_count = 0;
+    mask_count = 0;
+    load_running_count = 0;
+    load_cleared_count = 0;
   endfunction
 
   task automatic begin_test(string name, int seed);
@@ -559,6 +705,13 @@ module bgt_timing_tb;
     $display(
         "  weights of the used tap terms: %0d zero, %0d up to 4, %0d at 8; I on a half phase LSB in %0d cycles (%0d in coast)",
         zero_weight_count, half_weight_count, full_weight_count, freq_tie_count, coast_tie_count);
+    $display(
+        "  pipeline: first updates after HOLD %0d and after COAST %0d, second updates %0d, exits %0d; updates on cleared registers %0d after a reinitialization and %0d after a reset",
+        entry_hold_count, entry_coast_count, second_update_count, exit_count, cleared_reinit_count,
+        cleared_reset_count);
+    $display(
+        "  pipeline: D changed by the settings of its own cycle in %0d cycles, the sums by the mask in %0d; loads %0d on a running loop, %0d on cleared registers",
+        settings_count, mask_count, load_running_count, load_cleared_count);
     if (test_errors == 0 && test_checks > 0) begin
       tests_passed++;
       $display("PASS  %s (%0d checks)", test_name, test_checks);
@@ -701,6 +854,9 @@ module bgt_timing_tb;
       config_value.kp_acquire = TIMING_GAIN_W'(random_range(0, GAIN_MAX));
       config_value.target[0]  = TIMING_TARGET_W'(targets[index]);
       run_directed(TIMING_HOLD, 1, 0, random_range(0, CODES - 1), 1);
+
+      // Hold until D = -TARGET reaches the update, two cycles behind the detector
+      repeat (2) run_directed(TIMING_HOLD, 0, 0, 0, 1);
       run_directed(TIMING_ACQUIRE, 0, 0, 0, 1);
       repeat (20) run_directed(TIMING_COAST, 0, 0, 0, 1);
       repeat (3) run_directed(TIMING_HOLD, 0, 0, 0, 1);
@@ -781,8 +937,11 @@ module bgt_timing_tb;
       magnitude = (reference.freq < 0) ? -reference.freq : reference.freq;
       config_value.freq_limit = TIMING_LIMIT_W'(random_range(0, int'(magnitude / 256) - 1));
       stimulus.fixed_mode = TIMING_COAST;
-      run_cycles(30);
+      run_cycles(28);
+
+      // Turn the target two cycles early, so that the first TRACK update already uses it
       if (round % 4 >= 2) config_value.target[0] = -config_value.target[0];
+      run_cycles(2);
       stimulus.fixed_mode = TIMING_TRACK;
       run_cycles(50);
     end
@@ -854,6 +1013,7 @@ module bgt_timing_tb;
       config_value.target[0] = TIMING_TARGET_W'((direction == 0) ? -(CODE_STEP / 4) :
                                                 (CODE_STEP / 4));
       run_directed(TIMING_HOLD, 1, 0, 64);
+      repeat (2) run_directed(TIMING_HOLD);
       run_directed(TIMING_ACQUIRE);
       repeat (1200) run_directed(TIMING_COAST);
       repeat (3) run_directed(TIMING_HOLD);
@@ -890,6 +1050,153 @@ module bgt_timing_tb;
     end_test();
   endtask
 
+  // Nonzero targets in both symbol sets, so that a cleared D differs from -TARGET
+  function automatic void random_targets(int low, int high);
+    for (int set = 0; set < 2; set++) begin
+      int value = random_range(low, high);
+      config_value.target[set] = TIMING_TARGET_W'(($urandom_range(1, 0) == 0) ? value : -value);
+    end
+  endfunction
+
+  // Short ACQUIRE and TRACK bursts between HOLD and COAST runs
+  task automatic test_mode_entries();
+    begin_test("mode_entries", 24);
+    set_stimulus(RESIDUAL_LEVELS, 200, MODE_BURSTS);
+    stimulus.tap_style  = TAP_RANDOM;
+    stimulus.run_length = 4;
+    random_targets(100, 3000);
+    run_cycles(3000);
+
+    // Random gains and limits as well
+    stimulus.random_config = 1;
+    run_cycles(3000);
+
+    // Single-cycle bursts, so that the second update comes from a new entry
+    stimulus.random_config = 0;
+    stimulus.run_length = 1;
+    config_value = default_config();
+    random_targets(100, 3000);
+    run_cycles(2000);
+    require(entry_hold_count > 300 && entry_coast_count > 300,
+            "first updates after HOLD and after COAST");
+    require(second_update_count > 200 && exit_count > 600, "second updates and exits");
+    end_test();
+  endtask
+
+  // Reinitialization and reset after a lock, with TARGET nonzero and the loop running on
+  task automatic test_cleared_pipeline();
+    int phase_init;
+    timing_mode_e mode;
+    begin_test("cleared_pipeline", 25);
+    for (int round = 0; round < 12; round++) begin
+      config_value = default_config();
+      config_value.freq_limit = TIMING_LIMIT_W'(FREQ_LIMIT_MAX);
+      random_targets(500, 20000);
+
+      // Run into lock on levels with noise
+      set_stimulus(RESIDUAL_LEVELS, 64, MODE_FIXED, TIMING_ACQUIRE);
+      stimulus.training_levels = round % 2;
+      run_cycles(200);
+      stimulus.fixed_mode = TIMING_TRACK;
+      run_cycles(100);
+      mode = (round % 4 < 2) ? TIMING_ACQUIRE : TIMING_TRACK;
+
+      // Reset on rounds 2, 5, 8 and 11: PHI and I stay 0 over the two updates after it
+      if (round % 3 == 2) begin
+        apply_reset(round % 2);
+        run_override(mode);
+        run_override(mode);
+        check_state("two updates after a reset", 0, 0);
+        run_cycles(50);
+        continue;
+      end
+
+      // Reinitialization, then two updates that keep PHASE and I = 0
+      run_override(mode, 1, round % 4 == 3);
+      phase_init = phase_init_in;
+      run_override(mode);
+      run_override((round % 2 == 0) ? TIMING_ACQUIRE : TIMING_TRACK);
+      check_state("two updates after a reinitialization", longint'(phase_init) << TIMING_FRAC, 0);
+      run_cycles(50);
+
+      // Reinitialization with an AFE load in the next cycle
+      run_override(mode, 1);
+      run_override(mode, 0, 1);
+      phase_init = phase_init_in;
+      run_override(mode);
+      check_state("a load after a reinitialization", longint'(phase_init) << TIMING_FRAC, 0);
+      run_cycles(50);
+    end
+    require(cleared_reinit_count >= 32 && cleared_reset_count >= 8,
+            "updates on cleared registers after reinitializations and resets");
+    end_test();
+  endtask
+
+  // SCALE, TARGET and the symbol set changed in the cycle in which D is formed
+  task automatic test_settings_change();
+    begin_test("settings_change", 26);
+    set_stimulus(RESIDUAL_LEVELS, 100, MODE_RUNS, TIMING_TRACK);
+    stimulus.tap_style = TAP_RANDOM;
+    stimulus.settings_change = 1;
+    run_cycles(3000);
+
+    // Symbol set alone, with its own scale and target
+    stimulus.settings_change = 0;
+    config_value.scale[0] = TIMING_SCALE_W'(16);
+    config_value.scale[1] = TIMING_SCALE_W'(SCALE_MAX);
+    config_value.target[0] = TIMING_TARGET_W'(-500);
+    config_value.target[1] = TIMING_TARGET_W'(700);
+    run_cycles(2000);
+    require(settings_count > 3000, "D changed by the settings of its own cycle");
+    end_test();
+  endtask
+
+  // AFE loads in traffic, on a running loop and on cleared registers
+  task automatic test_load_pipeline();
+    int phase_init;
+    begin_test("load_pipeline", 27);
+    set_stimulus(RESIDUAL_LEVELS, 100, MODE_BURSTS, TIMING_TRACK, 3, 15);
+    stimulus.tap_style  = TAP_RANDOM;
+    stimulus.run_length = 20;
+    random_targets(100, 5000);
+    run_cycles(4000);
+
+    // Loads in the two cycles after a reinitialization and after an entry from HOLD
+    set_stimulus(RESIDUAL_LEVELS, 100, MODE_FIXED, TIMING_TRACK);
+    for (int round = 0; round < 20; round++) begin
+      run_override(TIMING_TRACK, 1);
+      run_override(TIMING_TRACK, 0, 1);
+      phase_init = phase_init_in;
+      run_override(TIMING_TRACK, 0, round % 2);
+      if (round % 2 == 1) phase_init = phase_init_in;
+      check_state("loads on cleared registers", longint'(phase_init) << TIMING_FRAC, 0);
+      run_cycles(10);
+      repeat (3) run_override(TIMING_HOLD);
+      run_override(TIMING_ACQUIRE, 0, 1);
+      run_override(TIMING_ACQUIRE, 0, 1);
+      run_cycles(10);
+    end
+    require(load_running_count > 200, "loads on a running loop");
+    require(load_cleared_count >= 30, "loads on cleared registers");
+    end_test();
+  endtask
+
+  // TIMING_PAIRS changed in traffic, seen by the sums of its own cycle
+  task automatic test_mask_change();
+    begin_test("mask_change", 28);
+    set_stimulus(RESIDUAL_LEVELS, 100, MODE_RUNS, TIMING_TRACK);
+    stimulus.tap_style   = TAP_RANDOM;
+    stimulus.mask_change = 1;
+    random_targets(0, 2000);
+    run_cycles(3000);
+    set_stimulus(RESIDUAL_FULL, 0, MODE_RUNS, TIMING_TRACK);
+    stimulus.tap_style   = TAP_STEADY;
+    stimulus.mask_change = 1;
+    run_cycles(2000);
+    require(mask_count > 1500, "sums changed by the mask of their own cycle");
+    end_test();
+  endtask
+
   initial begin
     $display("bgt_timing_tb: start");
     test_power_up();
@@ -906,6 +1213,11 @@ module bgt_timing_tb;
     test_coast_rounding();
     test_phase_wrap();
     test_reset_in_traffic();
+    test_mode_entries();
+    test_cleared_pipeline();
+    test_settings_change();
+    test_load_pipeline();
+    test_mask_change();
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end
