@@ -45,19 +45,39 @@ module bgt_ffe_lms
 
   localparam logic [TAPS-1:0] ADAPTIVE_TAPS = ~(TAPS'(1) << CURSOR);
 
-  // Size the gain-step compensation G * K, kept signed for the rounding helper
-  localparam int COMP_PRODUCT_W = GAIN_COEF_W + GAIN_COMP_W + 1;
-  localparam int COMP_ROUND_W = COMP_PRODUCT_W - GAIN_COMP_FRAC;
+  // Size the gain-step compensation, the stored trim times K plus a constant
+  localparam int COMP_SUM_W = GAIN_COEF_W + GAIN_COMP_W + 1;
+  localparam int COMP_STEPS = 2;
 
   typedef logic signed [TAP_PRODUCT_W-1:0] tap_product_t;
   typedef logic signed [TAP_SCALED_W-1:0] tap_scaled_t;
   typedef logic signed [GAIN_PRODUCT_W-1:0] gain_product_t;
   typedef logic signed [GAIN_SCALED_W-1:0] gain_scaled_t;
-  typedef logic signed [COMP_PRODUCT_W-1:0] comp_product_t;
-  typedef logic signed [COMP_PRODUCT_W:0] comp_twice_t;
-  typedef logic signed [COMP_ROUND_W-1:0] comp_round_t;
+  typedef logic [COMP_SUM_W-1:0] comp_sum_t;
 
-  localparam step_t COMP_SHIFT = step_t'(GAIN_COMP_FRAC);
+  // Fold the offset, the half LSB of the rounding and the offset of the result into one constant
+  // Each sum is rnde((G - OFFSET) * K, FRAC) + OFFSET, rounded half up, in its bits from FRAC on.
+  // OFFSET is even, so moving it across the rounding keeps the ties in place. The sum is never
+  // negative for a stored value of 0, so it needs no sign bit.
+  function automatic comp_sum_t comp_bias(logic [GAIN_COMP_W-1:0] factor);
+    return comp_sum_t'((GAIN_OFFSET << GAIN_COMP_FRAC) + (longint'(1) << (GAIN_COMP_FRAC - 1)) -
+                       GAIN_OFFSET * longint'(factor));
+  endfunction
+
+  // Index the compensations by the down bit of the step
+  localparam logic [COMP_STEPS-1:0][GAIN_COMP_W-1:0] COMP_FACTOR = {GAIN_COMP_DOWN, GAIN_COMP_UP};
+  localparam comp_sum_t [COMP_STEPS-1:0] COMP_BIAS = {
+    comp_bias(GAIN_COMP_DOWN), comp_bias(GAIN_COMP_UP)
+  };
+
+  // Bound the sum where the result leaves the range
+  // Both bounds must be even, because a tie cleared to even must not cross one.
+  localparam comp_sum_t COMP_LOW_BOUND = comp_sum_t'(GAIN_LOW) << GAIN_COMP_FRAC;
+  localparam comp_sum_t COMP_HIGH_BOUND = comp_sum_t'(GAIN_HIGH + 1) << GAIN_COMP_FRAC;
+
+  if ((GAIN_LOW % 2 != 0) || ((GAIN_HIGH + 1) % 2 != 0)) begin : g_comp_bound_check
+    $error("bgt_ffe_lms: gain-trim range %0d to %0d needs even bounds", GAIN_LOW, GAIN_HIGH + 1);
+  end
 
   tap_product_t [LANES-1:0][TAPS-1:0] error_step_product;
   tap_scaled_t [LANES-1:0][TAPS-1:0] step_tap_scaled;
@@ -71,12 +91,15 @@ module bgt_ffe_lms
   logic [LANES-1:0] step_reg_clamp;
 
   logic [GAIN_COEF_W-1:0] gain_lms_value;
-  comp_product_t agc_comp_gain;
-  comp_product_t agc_comp_product;
-  comp_twice_t agc_comp_twice;
-  logic agc_comp_up;
-  comp_round_t agc_comp_rounded;
-  logic [GAIN_COEF_W-1:0] agc_comp_clamped;
+  // The sums keep their bits above the fraction for the result and below it for the tie.
+  /* verilator lint_off UNUSEDSIGNAL */
+  comp_sum_t [COMP_STEPS-1:0] agc_comp_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [COMP_STEPS-1:0] agc_comp_tie;
+  logic [COMP_STEPS-1:0] agc_comp_high;
+  logic [COMP_STEPS-1:0] agc_comp_low;
+  logic [COMP_STEPS-1:0][GAIN_COEF_W-1:0] agc_comp_result;
+  logic agc_comp_select;
   logic agc_comp_clamp;
   logic [GAIN_COEF_W-1:0] agc_comp_value;
 
@@ -140,41 +163,33 @@ module bgt_ffe_lms
       .upd_lms_clamp (step_gain_clamp)
   );
 
-  // Scale the gain trim by the compensation of one AFE gain step
-  assign agc_comp_gain = comp_product_t'(bank_lms_gain_stored) - comp_product_t'(GAIN_OFFSET);
+  // Compensate both AFE gain steps at once and select one
+  // Each step has its own constant product, so that the multiplier keeps a constant operand and
+  // the selection comes after it. The clamp reads the top bits of the sum instead of comparing
+  // the rounded value, which keeps it off the adder that follows the product.
+  for (genvar s = 0; s < COMP_STEPS; s++) begin : g_comp
+    assign agc_comp_sum[s] = comp_sum_t'(bank_lms_gain_stored) * comp_sum_t'(COMP_FACTOR[s]) +
+        COMP_BIAS[s];
 
-  always_comb begin
-    if (agc_lms_gain_step.down) begin
-      agc_comp_product = agc_comp_gain * comp_product_t'(GAIN_COMP_DOWN);
-    end else begin
-      agc_comp_product = agc_comp_gain * comp_product_t'(GAIN_COMP_UP);
+    // Round a tie to even by clearing the LSB
+    assign agc_comp_tie[s] = (agc_comp_sum[s][GAIN_COMP_FRAC-1:0] == '0);
+    assign agc_comp_high[s] = (agc_comp_sum[s] >= COMP_HIGH_BOUND);
+    assign agc_comp_low[s] = (agc_comp_sum[s] < COMP_LOW_BOUND);
+
+    always_comb begin
+      agc_comp_result[s] = agc_comp_sum[s][GAIN_COMP_FRAC+:GAIN_COEF_W];
+      agc_comp_result[s][0] = agc_comp_result[s][0] && !agc_comp_tie[s];
+      if (agc_comp_high[s]) begin
+        agc_comp_result[s] = GAIN_COEF_W'(GAIN_HIGH);
+      end else if (agc_comp_low[s]) begin
+        agc_comp_result[s] = GAIN_COEF_W'(GAIN_LOW);
+      end
     end
   end
 
-  bgt_round_even #(
-      .VALUE_W(COMP_PRODUCT_W),
-      .SCALE  (0)
-  ) u_comp_round (
-      .lms_rnd_value(agc_comp_product),
-      .reg_rnd_shift(COMP_SHIFT),
-      .rnd_lms_twice(agc_comp_twice),
-      .rnd_lms_up   (agc_comp_up)
-  );
-
-  assign agc_comp_rounded = comp_round_t'((agc_comp_twice + comp_twice_t'(agc_comp_up)) >>> 1);
-
-  bgt_coef_clamp #(
-      .VALUE_W(COMP_ROUND_W),
-      .COEF_W (GAIN_COEF_W),
-      .LOW    (0),
-      .HIGH   (longint'(GAIN_COEF_MAX))
-  ) u_comp_clamp (
-      .sum_clamp_value(agc_comp_rounded),
-      .clamp_sum_coef (agc_comp_clamped),
-      .clamp_sum_hit  (agc_comp_clamp)
-  );
-
-  assign agc_comp_value = agc_comp_clamped + GAIN_COEF_W'(GAIN_OFFSET);
+  assign agc_comp_select = agc_lms_gain_step.down;
+  assign agc_comp_value = agc_comp_result[agc_comp_select];
+  assign agc_comp_clamp = agc_comp_high[agc_comp_select] || agc_comp_low[agc_comp_select];
 
   // Write every tap but the main tap
   assign lms_bank_tap_update = reg_lms_tap_enable ? ADAPTIVE_TAPS : '0;
