@@ -723,18 +723,18 @@ named test passed on the shared copy with no row selected.
      - ``adapt_each_unit``, not run
      - killed
      - 20 s
-   * - 29
-     - ``bgt_ffe_lms.sv``
-     - ``reg_map``
-     - ``partner_silent``, not run
-     - killed
-     - 21 s
    * - 30
      - ``bgt_regs_config.sv``
      - ``reg_map``
      -
      - killed
      - 8 s
+   * - 31
+     - ``bgt_ffe_lms.sv``
+     - ``startup_half_gain``
+     - ``reg_map``, survived
+     - killed
+     - 36 s
 
 The total of ``make mutants`` was 686 s: 124 s for the timing unit rows, 95 s
 for the two eqy proofs and 467 s for the top-level rows (277 s build, about
@@ -760,6 +760,12 @@ generate branch whose condition is false for every instance. eqy proves
 averages with the parameters of ``bgt_seq``, equivalent with and without it.
 An earlier eqy run at ``bgt_seq`` (19,080 partitions) did not finish, and the
 row had been waived until then.
+
+Row 29 left the table when the gain-step compensation was rewritten, because
+its line is gone. Row 31 takes its place on the new compensation and was run
+alone with ``make mutants MUTANT_IDS=31``. It clears the LSB of every result
+that is not a tie. ``reg_map`` does not see that, while ``startup_half_gain``
+stops on the FFE checker's gain-trim assertion.
 
 Row 10 makes the follower's timing loop coast when it is held and not when it
 acquires, in a hold-off. ``overload_coast`` was written for it and catches it
