@@ -15,7 +15,6 @@ class bgt_ref_timing;
   // Detector registers held in the current cycle
   longint sum_held;
   longint tap_sum_held;
-  bit     sum_cleared;
   longint error_held;
 
   // Detector terms of this cycle, the scaled error formed in it and the one its update used
@@ -47,12 +46,11 @@ class bgt_ref_timing;
     freq_clamp = 0;
   endfunction
 
-  // Clear both detector registers. A cleared sum register gives D = 0 rather than -TARGET, so
-  // that both updates after a reset or a reinitialization use D = 0.
+  // Clear both detector registers. The next update uses D = 0, and the one after it the D formed
+  // from the cleared sums, which is -TARGET.
   function void clear_detector();
     sum_held = 0;
     tap_sum_held = 0;
-    sum_cleared = 1;
     error_held = 0;
   endfunction
 
@@ -97,7 +95,7 @@ class bgt_ref_timing;
     end
 
     // Scale the sums registered in the previous cycle
-    detector = sum_cleared ? 0 : rshift((8 * sum_held - tap_sum_held) * scale, 7) - target;
+    detector = rshift((8 * sum_held - tap_sum_held) * scale, 7) - target;
     detector_used = error_held;
 
     // Loop update of this mode
@@ -131,7 +129,6 @@ class bgt_ref_timing;
     // Load both detector registers in every mode
     sum_held = sum;
     tap_sum_held = tap_sum;
-    sum_cleared = 0;
     error_held = detector;
 
     // An AFE write replaces the phase update only, a restart wins over both
