@@ -23,7 +23,6 @@ class bgt_timing_ref;
   // Detector registers: Z and Q of the previous cycle, and the D formed from them
   longint sum_held;
   longint tap_sum_held;
-  bit sum_cleared;
   longint error_held;
 
   // Detector terms of the last step, the D it formed and the D its update used
@@ -63,12 +62,11 @@ class bgt_timing_ref;
     end
   endfunction
 
-  // Clear both detector registers. The cleared sums give D = 0 rather than -TARGET, so that the
-  // two updates after a reset or a reinitialization both use D = 0.
+  // Clear both detector registers. The next update uses D = 0, and the one after it the D formed
+  // from the cleared sums, which is -TARGET.
   function void clear_pipeline();
     sum_held = 0;
     tap_sum_held = 0;
-    sum_cleared = 1;
     error_held = 0;
   endfunction
 
@@ -139,11 +137,8 @@ class bgt_timing_ref;
     sum = detector_sum(residual, decision, settings.pairs);
 
     // Scale the sums of the previous cycle with the settings of this one
-    if (sum_cleared) detector = 0;
-    else begin
-      detector = (((8 * sum_held - tap_sum_held) * longint'(settings.scale[set])) >>> 7) -
-          longint'($signed(settings.target[set]));
-    end
+    detector = (((8 * sum_held - tap_sum_held) * longint'(settings.scale[set])) >>> 7) -
+        longint'($signed(settings.target[set]));
     detector_used = error_held;
 
     // Loop update
@@ -167,7 +162,6 @@ class bgt_timing_ref;
     // Load the detector registers in every mode
     sum_held = sum;
     tap_sum_held = tap_sum;
-    sum_cleared = 0;
     error_held = detector;
 
     // Reinitialize or load the phase
