@@ -337,8 +337,8 @@ partial weights, ties of ``rnde(I, 8)`` in COAST, both clamps of ``I`` at
 random limits, limit 0, a limit lowered under ``|I|``, and reset in traffic.
 Five tests aim at the two detector registers: short ACQUIRE and TRACK bursts
 after HOLD and COAST (``mode_entries``), a reinitialization or a reset after
-lock with a nonzero TARGET, after which the first update must use ``D = 0``
-and the second ``-TARGET`` (``cleared_pipeline``), SCALE, TARGET and the symbol set changed in the cycle
+lock with a nonzero TARGET, after which the two updates must use ``D = 0``
+(``cleared_pipeline``), SCALE, TARGET and the symbol set changed in the cycle
 that forms ``D`` (``settings_change``), AFE loads on a running loop and on
 cleared registers (``load_pipeline``), and TIMING_PAIRS changed in traffic
 (``mask_change``).

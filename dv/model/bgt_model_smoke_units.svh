@@ -264,28 +264,28 @@ task automatic timing_cases();
   $display("smoke: timing cases");
   events = '{};
 
-  // D = 1000 in ACQUIRE: after one update with the cleared D = 0, I += 8000 and
+  // D = 1000 in ACQUIRE: after two updates with the cleared D = 0, I += 8000 and
   // PHI += rnde(I, 8) + 16000 in every cycle
   acquire.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
   acquire.set_register(0, ADDR_TIMING_TARGET, 'h0000_FC18);
   phases = '{phase_from(0, PHASE_IDLE), phase_from(10, PHASE_IDLE, 1)};
-  expect_value("TIMING_FREQ read in cycle 1", 0, int'(read_at(
-               acquire, phases, events, 1, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE read in cycle 1", 0, int'(read_at(
-               acquire, phases, events, 1, ADDR_TIMING_PHASE)));
-  expect_value("TIMING_FREQ read in cycle 2", 8000, int'(read_at(
+  expect_value("TIMING_FREQ read in cycle 2", 0, int'(read_at(
                acquire, phases, events, 2, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE read in cycle 2", 16000, int'(read_at(
+  expect_value("TIMING_PHASE read in cycle 2", 0, int'(read_at(
                acquire, phases, events, 2, ADDR_TIMING_PHASE)));
-  expect_value("TIMING_PHASE read in cycle 6", 80312, int'(read_at(
-               acquire, phases, events, 6, ADDR_TIMING_PHASE)));
-  drive(acquire, phases, events, 6);
-  expect_value("phase command on the port in cycle 7", 0, acquire.afe_phase_port);
+  expect_value("TIMING_FREQ read in cycle 3", 8000, int'(read_at(
+               acquire, phases, events, 3, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE read in cycle 3", 16000, int'(read_at(
+               acquire, phases, events, 3, ADDR_TIMING_PHASE)));
+  expect_value("TIMING_PHASE read in cycle 7", 80312, int'(read_at(
+               acquire, phases, events, 7, ADDR_TIMING_PHASE)));
   drive(acquire, phases, events, 7);
-  expect_value("phase command on the port in cycle 8", 1, acquire.afe_phase_port);
-  expect_value("TIMING_PHASE held by the leader", 161406, int'(read_at(
+  expect_value("phase command on the port in cycle 8", 0, acquire.afe_phase_port);
+  drive(acquire, phases, events, 8);
+  expect_value("phase command on the port in cycle 9", 1, acquire.afe_phase_port);
+  expect_value("TIMING_PHASE held by the leader", 145125, int'(read_at(
                acquire, phases, events, 20, ADDR_TIMING_PHASE)));
-  expect_value("TIMING_FREQ held by the leader", 80000, int'(read_at(
+  expect_value("TIMING_FREQ held by the leader", 72000, int'(read_at(
                acquire, phases, events, 20, ADDR_TIMING_FREQ)));
 
   // AFE PHASE 126 then 2: a backward slip, then a forward slip
@@ -305,18 +305,18 @@ task automatic timing_cases();
   expect_value("STATUS.PHASE_CMD read in cycle 20", 2, int'(read_at(
                slips, phases, events, 20, ADDR_STATUS) >> 16) & 'h7F);
 
-  // D = 32768 with KI 0 and the widest limit: I clamps in cycle 256 and in every cycle after
+  // D = 32768 with KI 0 and the widest limit: I clamps in cycle 257 and in every cycle after
   clamped.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
   clamped.set_register(0, ADDR_TIMING_LIMIT, 'h007F_FFFF);
   clamped.set_register(0, ADDR_TIMING_TARGET, 'h0000_8000);
   clamped.set_register(0, ADDR_TIMING_GAIN, 'h0005_9C1F);
-  expect_value("CNT_FREQ_CLAMP read in cycle 257", 0, int'(read_at(
-               clamped, phases, events, 257, ADDR_CNT_FREQ_CLAMP)));
-  expect_value("CNT_FREQ_CLAMP read in cycle 259", 2, int'(read_at(
-               clamped, phases, events, 259, ADDR_CNT_FREQ_CLAMP)));
+  expect_value("CNT_FREQ_CLAMP read in cycle 258", 0, int'(read_at(
+               clamped, phases, events, 258, ADDR_CNT_FREQ_CLAMP)));
+  expect_value("CNT_FREQ_CLAMP read in cycle 260", 2, int'(read_at(
+               clamped, phases, events, 260, ADDR_CNT_FREQ_CLAMP)));
   expect_value("TIMING_FREQ at its limit", 2147483392, int'(read_at(
-               clamped, phases, events, 259, ADDR_TIMING_FREQ)));
-  expect_value("STICKY.FREQ_CLAMP", 'h10, int'(read_at(clamped, phases, events, 259, ADDR_STICKY
+               clamped, phases, events, 260, ADDR_TIMING_FREQ)));
+  expect_value("STICKY.FREQ_CLAMP", 'h10, int'(read_at(clamped, phases, events, 260, ADDR_STICKY
                )) & 'h10);
 endtask
 
@@ -394,15 +394,15 @@ task automatic freq_limit_cases();
   expect_value("TIMING_LIMIT after 0x80000123", 'h123, int'(read_at(
                fresh, phases, events, 6, ADDR_TIMING_LIMIT)));
 
-  // D = 1000 with limit 100: I is 0 in cycle 1, then 8000, 16000, 24000, and clamps to 25600
-  // from cycle 5 on
+  // D = 1000 with limit 100: I is 0 until cycle 2, then 8000, 16000, 24000, and clamps to 25600
+  // from cycle 6 on
   lowered.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
   lowered.set_register(0, ADDR_TIMING_TARGET, 'h0000_FC18);
   lowered.set_register(0, ADDR_TIMING_LIMIT, 100);
-  expect_value("TIMING_FREQ below the limit, read in cycle 4", 24000, int'(read_at(
-               lowered, phases, events, 4, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_FREQ at limit 100, read in cycle 5", 25600, int'(read_at(
+  expect_value("TIMING_FREQ below the limit, read in cycle 5", 24000, int'(read_at(
                lowered, phases, events, 5, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_FREQ at limit 100, read in cycle 6", 25600, int'(read_at(
+               lowered, phases, events, 6, ADDR_TIMING_FREQ)));
 
   // Hold from cycle 6, limit 40 and D = -1000 from cycle 8: I stays at 25600 while nothing updates
   lowered.set_register(6, ADDR_ADAPT_CTRL, 'h8000_0000);
@@ -411,7 +411,7 @@ task automatic freq_limit_cases();
   lowered.set_register(10, ADDR_ADAPT_CTRL, 'h8000_0200);
   expect_value("TIMING_FREQ above a lowered limit in HOLD", 25600, int'(read_at(
                lowered, phases, events, 10, ADDR_TIMING_FREQ)));
-  expect_value("CNT_FREQ_CLAMP read in cycle 10", 2, int'(read_at(
+  expect_value("CNT_FREQ_CLAMP read in cycle 10", 1, int'(read_at(
                lowered, phases, events, 10, ADDR_CNT_FREQ_CLAMP)));
 
   // Acquire from cycle 10 with D = -1000, formed in cycle 9: 17600 clamps to 10240, then 2240,
@@ -422,14 +422,14 @@ task automatic freq_limit_cases();
                lowered, phases, events, 12, ADDR_TIMING_FREQ)));
   expect_value("TIMING_FREQ at the low limit", -10240, int'(read_at(
                lowered, phases, events, 14, ADDR_TIMING_FREQ)));
-  expect_value("CNT_FREQ_CLAMP read in cycle 16", 5, int'(read_at(
+  expect_value("CNT_FREQ_CLAMP read in cycle 16", 4, int'(read_at(
                lowered, phases, events, 16, ADDR_CNT_FREQ_CLAMP)));
 
   // Limit 0 from cycle 20: every update clamps I to 0
   lowered.set_register(20, ADDR_TIMING_LIMIT, 0);
   expect_value("TIMING_FREQ at limit 0", 0, int'(read_at(
                lowered, phases, events, 22, ADDR_TIMING_FREQ)));
-  expect_value("CNT_FREQ_CLAMP read in cycle 23", 12, int'(read_at(
+  expect_value("CNT_FREQ_CLAMP read in cycle 23", 11, int'(read_at(
                lowered, phases, events, 23, ADDR_CNT_FREQ_CLAMP)));
 endtask
 
@@ -608,25 +608,23 @@ task automatic pipeline_cases();
   expect_value("TIMING_FREQ step with the mask of cycle 30", -304, freq_step(
                mask, phases, events, 32));
 
-  // Cold restart at the end of cycle 21 under software ACQUIRE: one update with D = 0, then
-  // D = 1000 formed from the cleared sums
+  // Cold restart at the end of cycle 21 under software ACQUIRE: two updates with D = 0 follow,
+  // although TARGET is -1000 in both sets, then D = 1000 again
   events = '{};
   phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_SILENT), phase_from(20, PHASE_IDLE)};
   restart.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
   restart.set_register(0, ADDR_TIMING_TARGET, 'hFC18_FC18);
-  expect_value("TIMING_FREQ before the restart", 160000, int'(read_at(
+  expect_value("TIMING_FREQ before the restart", 152000, int'(read_at(
                restart, phases, events, 21, ADDR_TIMING_FREQ)));
   expect_value("TIMING_FREQ after the restart", 0, int'(read_at(
                restart, phases, events, 22, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_FREQ after the update with D = 0", 0, int'(read_at(
-               restart, phases, events, 23, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE after the update with D = 0", 0, int'(read_at(
-               restart, phases, events, 23, ADDR_TIMING_PHASE)));
-  expect_value("TIMING_FREQ after the update with D = -TARGET", 8000, int'(read_at(
+  expect_value("TIMING_FREQ after two updates with D = 0", 0, int'(read_at(
                restart, phases, events, 24, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE after the update with D = -TARGET", 16000, int'(read_at(
+  expect_value("TIMING_PHASE after two updates with D = 0", 0, int'(read_at(
                restart, phases, events, 24, ADDR_TIMING_PHASE)));
-  expect_value("TIMING_PHASE one update later", 32031, int'(read_at(
+  expect_value("TIMING_FREQ after the first update with D = 1000", 8000, int'(read_at(
+               restart, phases, events, 25, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE after the first update with D = 1000", 16000, int'(read_at(
                restart, phases, events, 25, ADDR_TIMING_PHASE)));
 
   // AFE PHASE 40 written in cycle 10 replaces the phase update of cycle 11 and keeps the pipeline
@@ -634,13 +632,13 @@ task automatic pipeline_cases();
   afe_write.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
   afe_write.set_register(0, ADDR_TIMING_TARGET, 'h0000_FC18);
   afe_write.write_register(10, ADDR_AFE, 'h0000_2028);
-  expect_value("TIMING_FREQ in the load cycle", 80000, int'(read_at(
+  expect_value("TIMING_FREQ in the load cycle", 72000, int'(read_at(
                afe_write, phases, events, 11, ADDR_TIMING_FREQ)));
   expect_value("TIMING_PHASE after the load", 2621440, int'(read_at(
                afe_write, phases, events, 12, ADDR_TIMING_PHASE)));
-  expect_value("TIMING_FREQ updated in the load cycle", 88000, int'(read_at(
+  expect_value("TIMING_FREQ updated in the load cycle", 80000, int'(read_at(
                afe_write, phases, events, 12, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE one update after the load", 2637784, int'(read_at(
+  expect_value("TIMING_PHASE one update after the load", 2637752, int'(read_at(
                afe_write, phases, events, 13, ADDR_TIMING_PHASE)));
 endtask
 
@@ -662,10 +660,10 @@ function automatic void relax_status(bgt_ref_model model);
   model.set_register(0, ADDR_SIGNAL_TRAINING, 0);
 endfunction
 
-// Software TRACK from cycle 2 after one ACQUIRE update with D = 1000, so that I = 8000
+// Software TRACK from cycle 3 after one ACQUIRE update with D = 1000, so that I = 8000
 function automatic void load_early_track(bgt_ref_model model);
   model.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
-  model.set_register(2, ADDR_ADAPT_CTRL, 'h8000_0400);
+  model.set_register(3, ADDR_ADAPT_CTRL, 'h8000_0400);
   model.set_register(0, ADDR_TIMING_TARGET, 'hFC18_FC18);
 endfunction
 
@@ -693,58 +691,58 @@ task automatic failing_coast_cases();
   load_failing_pair(both_failing, 'hF, 'h5);
   expect_value("ACQUIRE step with both counted pairs failing", 8000, freq_step(
                both_failing, phases, events, 28));
-  expect_value("TIMING_FREQ kept with both counted pairs failing", 232000, int'(read_at(
+  expect_value("TIMING_FREQ kept with both counted pairs failing", 224000, int'(read_at(
                both_failing, phases, events, 33, ADDR_TIMING_FREQ)));
-  expect_value("TIMING_PHASE step with both counted pairs failing", 906, phase_step(
+  expect_value("TIMING_PHASE step with both counted pairs failing", 875, phase_step(
                both_failing, phases, events, 33));
 
-  // Fail pair 2 alone beside a healthy pair 0: TRACK runs with I += 125, PHI += 907 + 2000
+  // Fail pair 2 alone beside a healthy pair 0: TRACK runs with I += 125, PHI += 876 + 2000
   events = '{};
   constant_input(events, words, 40);
   load_failing_pair(one_failing, 'hF, 'h5);
   expect_value("TRACK step with one of two counted pairs failing", 125, freq_step(
                one_failing, phases, events, 31));
-  expect_value("TRACK phase step with one of two counted pairs failing", 2907, phase_step(
+  expect_value("TRACK phase step with one of two counted pairs failing", 2876, phase_step(
                one_failing, phases, events, 32));
 
-  // Pair 2 outside TIMING_PAIRS: TRACK runs with I += 125, and PHI += 907 + 2000 from I = 232250
+  // Pair 2 outside TIMING_PAIRS: TRACK runs with I += 125, and PHI += 876 + 2000 from I = 224250
   load_failing_pair(out_of_mask, 'hB, 'h1);
   expect_value("TRACK step with the failing pair outside the mask", 125, freq_step(
                out_of_mask, phases, events, 31));
-  expect_value("TRACK phase step with the failing pair outside the mask", 2907, phase_step(
+  expect_value("TRACK phase step with the failing pair outside the mask", 2876, phase_step(
                out_of_mask, phases, events, 32));
 
   // Pair 2 in TIMING_PAIRS but not in STATUS_PAIRS: its tap term is 0, so the same steps
   load_failing_pair(not_counted, 'hF, 'h1);
   expect_value("TRACK step with the failing pair outside STATUS_PAIRS", 125, freq_step(
                not_counted, phases, events, 31));
-  expect_value("TRACK phase step with the failing pair outside STATUS_PAIRS", 2907, phase_step(
+  expect_value("TRACK phase step with the failing pair outside STATUS_PAIRS", 2876, phase_step(
                not_counted, phases, events, 32));
 
   // Count pair 2 alone for the status and leave it out of TIMING_PAIRS: no pair is in both masks
   load_failing_pair(none_counted, 'hB, 'h4);
   expect_value("TRACK step with no pair in both masks", 125, freq_step(
                none_counted, phases, events, 31));
-  expect_value("TRACK phase step with no pair in both masks", 2907, phase_step(
+  expect_value("TRACK phase step with no pair in both masks", 2876, phase_step(
                none_counted, phases, events, 32));
 
   // Every pair fails on its reset averages, which IDLE ignores: I += 125, PHI += 32 + 2000
   phases = '{phase_from(0, PHASE_IDLE)};
   events = '{};
   load_early_track(idle_track);
-  expect_value("TRACK step in IDLE after reset", 125, freq_step(idle_track, phases, events, 2));
+  expect_value("TRACK step in IDLE after reset", 125, freq_step(idle_track, phases, events, 3));
   expect_value("TRACK phase step in IDLE after reset", 2032, phase_step(
-               idle_track, phases, events, 3));
+               idle_track, phases, events, 4));
 
   // SILENT on the port from cycle 0 is held from cycle 1 and coasts: I stays 8000, PHI += 31
   phases = '{phase_from(0, PHASE_SILENT)};
   load_early_track(silent_track);
   expect_value("TIMING_FREQ step of TRACK in SILENT after reset", 0, freq_step(
-               silent_track, phases, events, 2));
+               silent_track, phases, events, 3));
   expect_value("TIMING_FREQ kept in SILENT after reset", 8000, int'(read_at(
-               silent_track, phases, events, 4, ADDR_TIMING_FREQ)));
+               silent_track, phases, events, 5, ADDR_TIMING_FREQ)));
   expect_value("TIMING_PHASE step of TRACK in SILENT after reset", 31, phase_step(
-               silent_track, phases, events, 4));
+               silent_track, phases, events, 5));
 
   // Step 3 of the follower coasts from its reset value, and tracks with the former value
   phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_TRAINING)};

@@ -15,6 +15,7 @@ class bgt_ref_timing;
   // Detector registers held in the current cycle
   longint sum_held;
   longint tap_sum_held;
+  bit     sum_cleared;
   longint error_held;
 
   // Detector terms of this cycle, the scaled error formed in it and the one its update used
@@ -46,11 +47,12 @@ class bgt_ref_timing;
     freq_clamp = 0;
   endfunction
 
-  // Clear both detector registers. The next update uses D = 0, and the one after it the D formed
-  // from the cleared sums, which is -TARGET.
+  // Clear both detector registers. A cleared sum register gives D = 0 rather than -TARGET, so
+  // that both updates after a reset or a reinitialization use D = 0.
   function void clear_detector();
     sum_held = 0;
     tap_sum_held = 0;
+    sum_cleared = 1;
     error_held = 0;
   endfunction
 
@@ -95,7 +97,7 @@ class bgt_ref_timing;
     end
 
     // Scale the sums registered in the previous cycle
-    detector = rshift((8 * sum_held - tap_sum_held) * scale, 7) - target;
+    detector = sum_cleared ? 0 : rshift((8 * sum_held - tap_sum_held) * scale, 7) - target;
     detector_used = error_held;
 
     // Loop update of this mode
@@ -129,6 +131,7 @@ class bgt_ref_timing;
     // Load both detector registers in every mode
     sum_held = sum;
     tap_sum_held = tap_sum;
+    sum_cleared = 0;
     error_held = detector;
 
     // An AFE write replaces the phase update only, a restart wins over both

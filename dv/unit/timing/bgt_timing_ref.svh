@@ -23,6 +23,7 @@ class bgt_timing_ref;
   // Detector registers: Z and Q of the previous cycle, and the D formed from them
   longint sum_held;
   longint tap_sum_held;
+  bit sum_cleared;
   longint error_held;
 
   // Detector terms of the last step, the D it formed and the D its update used
@@ -62,11 +63,12 @@ class bgt_timing_ref;
     end
   endfunction
 
-  // Clear both detector registers. The next update uses D = 0, and the one after it the D formed
-  // from the cleared sums, which is -TARGET.
+  // Clear both detector registers. The cleared sums give D = 0 rather than -TARGET, so that the
+  // two updates after a reset or a reinitialization both use D = 0.
   function void clear_pipeline();
     sum_held = 0;
     tap_sum_held = 0;
+    sum_cleared = 1;
     error_held = 0;
   endfunction
 
@@ -137,8 +139,11 @@ class bgt_timing_ref;
     sum = detector_sum(residual, decision, settings.pairs);
 
     // Scale the sums of the previous cycle with the settings of this one
-    detector = (((8 * sum_held - tap_sum_held) * longint'(settings.scale[set])) >>> 7) -
-        longint'($signed(settings.target[set]));
+    if (sum_cleared) detector = 0;
+    else begin
+      detector = (((8 * sum_held - tap_sum_held) * longint'(settings.scale[set])) >>> 7) -
+          longint'($signed(settings.target[set]));
+    end
     detector_used = error_held;
 
     // Loop update
@@ -162,6 +167,7 @@ class bgt_timing_ref;
     // Load the detector registers in every mode
     sum_held = sum;
     tap_sum_held = tap_sum;
+    sum_cleared = 0;
     error_held = detector;
 
     // Reinitialize or load the phase

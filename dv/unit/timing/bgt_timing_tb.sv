@@ -173,6 +173,7 @@ module bgt_timing_tb;
   // Detector registers before the step, and the inputs and mode history of earlier cycles
   longint sum_held_before;
   longint tap_sum_held_before;
+  bit cleared_before;
   timing_config_t config_last;
   bit training_last;
   timing_mode_e mode_last = TIMING_HOLD;
@@ -491,10 +492,12 @@ module bgt_timing_tb;
     end
 
     // D that the settings of the previous cycle would have formed
-    other_detector = (((8 * sum_held_before - tap_sum_held_before) *
-                       longint'(config_last.scale[set_last])) >>> 7) -
-        longint'($signed(config_last.target[set_last]));
-    if (other_detector != reference.detector) settings_count++;
+    if (!cleared_before) begin
+      other_detector = (((8 * sum_held_before - tap_sum_held_before) *
+                         longint'(config_last.scale[set_last])) >>> 7) -
+          longint'($signed(config_last.target[set_last]));
+      if (other_detector != reference.detector) settings_count++;
+    end
 
     // Sums that the mask of the previous cycle would have given
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -531,6 +534,7 @@ module bgt_timing_tb;
     freq_before = reference.freq;
     sum_held_before = reference.sum_held;
     tap_sum_held_before = reference.tap_sum_held;
+    cleared_before = reference.sum_cleared;
     reference.step(residual_in, decision_in, first_tap_in, precursor_tap_in, postcursor_tap_in,
                    training_in, mode_in, reinit_in, load_in, phase_init_in, config_value);
     count_cycle();
@@ -569,22 +573,6 @@ module bgt_timing_tb;
     load_in   = load;
     run_cycle(0);
   endtask
-
-  // Loop state after an update with D = -TARGET from I = 0, worked out without the reference
-  function automatic void target_update(longint phase_start, bit training, timing_mode_e mode,
-                                        output longint phase, output longint freq);
-    longint error = -longint'($signed(config_value.target[training]));
-    longint limit = longint'(config_value.freq_limit) << TIMING_FREQ_FRAC;
-    int gain_kp = (mode == TIMING_ACQUIRE) ? int'(config_value.kp_acquire) :
-        int'(config_value.kp_track);
-    int gain_ki = (mode == TIMING_ACQUIRE) ? int'(config_value.ki_acquire) :
-        int'(config_value.ki_track);
-    freq = bgt_timing_ref::round_even(error * 256, gain_ki);
-    if (freq > limit) freq = limit;
-    if (freq < -limit) freq = -limit;
-    phase = (phase_start + bgt_timing_ref::round_even(error * 256, gain_kp) +
-             bgt_timing_ref::PHASE_TURN) % bgt_timing_ref::PHASE_TURN;
-  endfunction
 
   // Check the loop state after the next rising edge against values the specification gives
   // directly, without the reference
@@ -1097,12 +1085,8 @@ module bgt_timing_tb;
 
   // Reinitialization and reset after a lock, with TARGET nonzero and the loop running on
   task automatic test_cleared_pipeline();
-    longint phase_start;
-    longint phase_expected;
-    longint freq_expected;
-    bit training;
+    int phase_init;
     timing_mode_e mode;
-    timing_mode_e second_mode;
     begin_test("cleared_pipeline", 25);
     for (int round = 0; round < 12; round++) begin
       config_value = default_config();
@@ -1116,40 +1100,31 @@ module bgt_timing_tb;
       stimulus.fixed_mode = TIMING_TRACK;
       run_cycles(100);
       mode = (round % 4 < 2) ? TIMING_ACQUIRE : TIMING_TRACK;
-      second_mode = (round % 2 == 0) ? TIMING_ACQUIRE : TIMING_TRACK;
 
-      // Reset on rounds 2, 5, 8 and 11, then an update with D = 0 and one with D = -TARGET
+      // Reset on rounds 2, 5, 8 and 11: PHI and I stay 0 over the two updates after it
       if (round % 3 == 2) begin
         apply_reset(round % 2);
         run_override(mode);
-        training = training_in;
-        check_state("the update after a reset", 0, 0);
-        run_override(second_mode);
-        target_update(0, training, second_mode, phase_expected, freq_expected);
-        check_state("the second update after a reset", phase_expected, freq_expected);
+        run_override(mode);
+        check_state("two updates after a reset", 0, 0);
         run_cycles(50);
         continue;
       end
 
-      // Reinitialization, also with a load in its cycle, then the same two updates
+      // Reinitialization, then two updates that keep PHASE and I = 0
       run_override(mode, 1, round % 4 == 3);
-      phase_start = longint'(phase_init_in) << TIMING_FRAC;
+      phase_init = phase_init_in;
       run_override(mode);
-      training = training_in;
-      check_state("the update after a reinitialization", phase_start, 0);
-      run_override(second_mode);
-      target_update(phase_start, training, second_mode, phase_expected, freq_expected);
-      check_state("the second update after a reinitialization", phase_expected, freq_expected);
+      run_override((round % 2 == 0) ? TIMING_ACQUIRE : TIMING_TRACK);
+      check_state("two updates after a reinitialization", longint'(phase_init) << TIMING_FRAC, 0);
       run_cycles(50);
 
       // Reinitialization with an AFE load in the next cycle
       run_override(mode, 1);
       run_override(mode, 0, 1);
-      phase_start = longint'(phase_init_in) << TIMING_FRAC;
-      training = training_in;
+      phase_init = phase_init_in;
       run_override(mode);
-      target_update(phase_start, training, mode, phase_expected, freq_expected);
-      check_state("a load after a reinitialization", phase_expected, freq_expected);
+      check_state("a load after a reinitialization", longint'(phase_init) << TIMING_FRAC, 0);
       run_cycles(50);
     end
     require(cleared_reinit_count >= 32 && cleared_reset_count >= 8,
@@ -1178,9 +1153,7 @@ module bgt_timing_tb;
 
   // AFE loads in traffic, on a running loop and on cleared registers
   task automatic test_load_pipeline();
-    longint phase_expected;
-    longint freq_expected;
-    bit training;
+    int phase_init;
     begin_test("load_pipeline", 27);
     set_stimulus(RESIDUAL_LEVELS, 100, MODE_BURSTS, TIMING_TRACK, 3, 15);
     stimulus.tap_style  = TAP_RANDOM;
@@ -1193,12 +1166,10 @@ module bgt_timing_tb;
     for (int round = 0; round < 20; round++) begin
       run_override(TIMING_TRACK, 1);
       run_override(TIMING_TRACK, 0, 1);
-      training = training_in;
-      target_update(longint'(phase_init_in) << TIMING_FRAC, training, TIMING_TRACK, phase_expected,
-                    freq_expected);
+      phase_init = phase_init_in;
       run_override(TIMING_TRACK, 0, round % 2);
-      if (round % 2 == 1) phase_expected = longint'(phase_init_in) << TIMING_FRAC;
-      check_state("loads on cleared registers", phase_expected, freq_expected);
+      if (round % 2 == 1) phase_init = phase_init_in;
+      check_state("loads on cleared registers", longint'(phase_init) << TIMING_FRAC, 0);
       run_cycles(10);
       repeat (3) run_override(TIMING_HOLD);
       run_override(TIMING_ACQUIRE, 0, 1);
