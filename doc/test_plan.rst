@@ -762,10 +762,11 @@ An earlier eqy run at ``bgt_seq`` (19,080 partitions) did not finish, and the
 row had been waived until then.
 
 Row 29 left the table when the gain-step compensation was rewritten, because
-its line is gone. Row 31 takes its place on the new compensation and was run
-alone with ``make mutants MUTANT_IDS=31``. It clears the LSB of every result
-that is not a tie. ``reg_map`` does not see that, while ``startup_half_gain``
-stops on the FFE checker's gain-trim assertion.
+its line is gone. Row 31 takes its place on the new compensation. It clears
+the LSB of every result that is not a tie. Run alone with ``make mutants
+MUTANT_IDS=31`` against ``reg_map``, it survived. ``startup_half_gain``, run on
+the same shared binary with the row selected, stops on the FFE checker's
+gain-trim assertion after 36 s and passes with no row selected.
 
 Row 10 makes the follower's timing loop coast when it is held and not when it
 acquires, in a hold-off. ``overload_coast`` was written for it and catches it
