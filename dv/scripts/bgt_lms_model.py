@@ -1,7 +1,11 @@
 #!/usr/bin/env python3
 # Bourget-DSP double-precision LMS receiver model
 
+import argparse
 import math
+import multiprocessing
+import sys
+import time
 from collections import deque
 from operator import mul
 
@@ -664,3 +668,978 @@ def count_errors(link, pair, theta, delay, first, count):
             m += 1
         position = m
     return errors
+
+
+# Cycle model of the whole port
+#
+# The batch axis holds independent start-ups (channel, role, phase, offset,
+# level), so the Python cost of a cycle is paid once for all of them.
+
+PHASES = 128
+AFE_COMMAND_DELAY = 3
+GAIN_COMP_DELAY = 9
+DAC_SHIFT = 8
+PARTNER_TAPS = 64
+PARTNER_LOOKAHEAD = 4
+SAMPLE_RING = 64
+RAIL_RING = 32
+HOLDOFF_FIRST = 7
+HOLDOFF_LAST = 21
+DETECTOR_DEPTH = 2
+TX_PAD = 256
+SILENT_ALLOWANCE = 32768
+DATA_SYMBOLS = 16000
+SETTLED_CYCLES = 4096
+STARTUP_TARGET_CYCLES = 150000
+POOL_BLOCK = 4096
+
+HOLD = 0
+ACQUIRE = 1
+TRACK = 2
+COAST = 3
+
+IDLE = 0
+IDLE_STEP = 16
+IDLE_CYCLES = 64
+
+# Register reset values used by the cycle model
+RESET_REGISTERS = {
+    "ffe_main_init": 0x0004_0000,
+    "gain_init": 0x0003_0000,
+    "afe_phase": 0,
+    "afe_gain": 32,
+    "timing_gain": 0x0005_9CA4,
+    "timing_scale": (16, 16),
+    "timing_target": (0, 0),
+    "freq_limit": 0x1000,
+    "agc_window": 8,
+    "rail_limit": 16,
+    "agc_low": 160,
+    "agc_high": 320,
+    "minwait": 0x0004,
+    "maxwait": 0x0400,
+    "ok_hold": 0x0800,
+    "fail_hold": 0x0800,
+    "far_end_hold": 0x0400,
+    "mse_shift": 10,
+    "signal_shift": 8,
+    "residual_shift": 8,
+    "status_pairs": 0xF,
+    "timing_pairs": 0xF,
+    "mse_ok": (0x0008_2000, 0x0010_3000),
+    "mse_fail": (0x0010_3000, 0x0033_3000),
+    "signal": (0x0080_0000, 0x0080_0000),
+    "far_end_level": 0x0019_0000,
+    "mse_gate": 0,
+    "timing_qualify": 0,
+    "schedule": RESET_SCHEDULE,
+    "sched_start": RESET_SCHED_START,
+}
+
+# Near full scale the echo and NEXT are 12 dB down and the gain loop aims near the rails
+FULL_SCALE_ECHO = 0.25
+FULL_SCALE_BAND = (384, 480)
+
+GAIN_UP_FACTOR = 62757.0 / 65536.0
+GAIN_DOWN_FACTOR = 68438.0 / 65536.0
+
+
+class GridPoint:
+    """One start-up: channel, role, starting or programmed phase, partner offset and level."""
+
+    def __init__(self, channel, echo_shift, next_shift, design_phase, role, afe_phase=0, ppm=0.0,
+                 full_scale=False, partner_delay=4000, seed=1, label=""):
+        self.channel = channel
+        self.echo_shift = echo_shift
+        self.next_shift = next_shift
+        self.design_phase = design_phase
+        self.role = role
+        self.afe_phase = afe_phase
+        self.ppm = ppm
+        self.full_scale = full_scale
+        self.partner_delay = partner_delay
+        self.seed = seed
+        self.label = label
+
+
+def design_position(phase):
+    return phase if phase <= PHASES // 2 else phase - PHASES
+
+
+def step_tables(schedule):
+    # Decode the 16 steps and the idle step into arrays indexed by step
+    count = len(schedule) + 1
+    fields = {name: np.zeros(count, dtype=np.int64) for name in
+              ("mask", "agc", "agc_down", "residual", "timing", "status_hold", "exit_far_end", "last",
+               "duration", "gate")}
+    shifts = np.zeros((count, 5))
+    for index, (ctrl, shift) in enumerate(schedule):
+        fields["mask"][index] = ctrl & 0x1F
+        fields["agc"][index] = (ctrl >> 5) & 1
+        fields["agc_down"][index] = (ctrl >> 6) & 1
+        fields["residual"][index] = (ctrl >> 8) & 1
+        fields["timing"][index] = (ctrl >> 9) & 3
+        fields["status_hold"][index] = (ctrl >> 11) & 1
+        fields["exit_far_end"][index] = (ctrl >> 12) & 1
+        fields["last"][index] = (ctrl >> 13) & 1
+        fields["duration"][index] = (ctrl >> 16) & 0xFFFF
+        fields["gate"][index] = (ctrl >> 14) & 1
+        shifts[index] = [(shift >> (5 * unit)) & 0x1F for unit in range(5)]
+    fields["last"][count - 1] = 1
+    fields["mu"] = 2.0 ** -shifts
+    return fields
+
+
+class PortBatch:
+    """Every pair of a batch of ports, cycle by cycle, with the outside world of the testbench."""
+
+    def __init__(self, points, registers=None, limit_cycles=150000, data_cycles=16384, seed=1,
+                 options=None):
+        self.points = points
+        self.regs = dict(RESET_REGISTERS)
+        self.regs.update(registers or {})
+        self.options = dict(options or {})
+        self.limit_cycles = limit_cycles
+        self.data_cycles = data_cycles
+        batch = len(points)
+        self.batch = batch
+        self.rng = np.random.default_rng(seed)
+        self.pools = {}
+        self.pool_index = {}
+        self.steps = step_tables(self.regs["schedule"])
+        self.first_steps = np.full((2, 4), IDLE_STEP, dtype=np.int64)
+        for leader, role in enumerate(("follower", "leader")):
+            for phase in (SILENT, TRAINING, DATA):
+                self.first_steps[leader, phase] = first_step(self.regs["sched_start"], role, phase)
+        self.levels = {name: np.array(self.regs[name], dtype=float) * AVERAGE_LSB
+                       for name in ("signal", "mse_ok", "mse_fail")}
+        self.counted = ((self.regs["status_pairs"] >> np.arange(PAIRS)) & 1).astype(bool)[None, :]
+        self.timing_pairs = ((self.regs["timing_pairs"] >> np.arange(PAIRS)) & 1).astype(float)[None, :]
+        self.load_channels()
+        self.build_canceller_maps()
+        self.lane_rows = np.tile(np.arange(batch), 2)
+        self.source_index = np.arange(PAIRS)[None, :, None]
+        self.tap_index = np.arange(PARTNER_TAPS)[None, None, :]
+
+        # Line and symbol histories
+        self.total_cycles = limit_cycles + data_cycles + SILENT_ALLOWANCE
+        length = 2 * self.total_cycles + 4 * TX_PAD
+        self.symbol_count = length
+        self.tx = np.zeros((batch, PAIRS, length), dtype=np.int8)
+        self.partner = np.zeros((batch, PAIRS, length + 4096), dtype=np.int8)
+        self.partner_next = np.zeros(batch, dtype=np.int64)
+        self.x_ring = np.zeros((batch, PAIRS, SAMPLE_RING))
+        self.time_ring = np.zeros((batch, SAMPLE_RING))
+        self.rail_ring = np.zeros((batch, PAIRS, RAIL_RING), dtype=bool)
+        self.reset_state()
+
+    def load_channels(self):
+        batch = self.batch
+        self.far_table = np.zeros((batch, PAIRS, PAIRS, PHASES + 1, PARTNER_TAPS))
+        echo_length = 176 + DAC_SHIFT + 2
+        self.echo_filter = np.zeros((batch, PAIRS, PAIRS, echo_length))
+        self.echo_lag = np.zeros(batch, dtype=np.int64)
+        self.noise_rms = np.zeros(batch)
+        self.echo_scale = np.ones(batch)
+        self.arrival = np.zeros(batch)
+        self.ratio = np.ones(batch)
+        self.cancel_shift = np.zeros((batch, PAIRS, 2))
+        for b, point in enumerate(self.points):
+            channel = point.channel
+            position = design_position(point.design_phase)
+            for rx in range(PAIRS):
+                for source in range(PAIRS):
+                    kind = "il" if source == rx else "fext"
+                    table = channel.paths[(kind, rx, source)]
+                    self.far_table[b, rx, source, :PHASES] = table[:, :PARTNER_TAPS]
+                    self.far_table[b, rx, source, PHASES, 1:] = table[0, :PARTNER_TAPS - 1]
+
+                    # Echo and NEXT through the shaper, taken at the fixed loop-timed position
+                    kind = "echo" if source == rx else "next"
+                    line = channel.paths[(kind, rx, source)][position % PHASES]
+                    shaped = np.convolve(line, [0.75, 0.25])
+                    start = DAC_SHIFT - (position >> 7)
+                    self.echo_filter[b, rx, source, start:start + len(shaped)] = shaped
+            self.noise_rms[b] = channel.noise_rms
+            self.echo_scale[b] = FULL_SCALE_ECHO if point.full_scale else 1.0
+            self.arrival[b] = position / PHASES
+            self.ratio[b] = 1.0 / (1.0 + point.ppm * 1e-6) if point.role == "follower" else 1.0
+            self.cancel_shift[b, :, 0] = point.echo_shift
+            self.cancel_shift[b, :, 1] = point.next_shift
+        self.echo_length = echo_length
+
+    def build_canceller_maps(self):
+        # Echo and NEXT as one canceller of 272 taps per pair, source pair and lag per tap
+        taps = EC_TAPS + NEXT_FILTERS * NEXT_TAPS
+        self.cancel_source = np.zeros((PAIRS, taps), dtype=np.int64)
+        self.cancel_lag = np.zeros((PAIRS, taps), dtype=np.int64)
+        self.cancel_is_next = np.zeros(taps, dtype=bool)
+        turn = np.zeros(taps, dtype=np.int64)
+        for pair in range(PAIRS):
+            self.cancel_source[pair, :EC_TAPS] = pair
+            self.cancel_lag[pair, :EC_TAPS] = WINDOW_START + np.arange(EC_TAPS)
+            turn[:EC_TAPS] = np.arange(EC_TAPS) % 4
+            for j in range(NEXT_FILTERS):
+                span = slice(EC_TAPS + j * NEXT_TAPS, EC_TAPS + (j + 1) * NEXT_TAPS)
+                self.cancel_source[pair, span] = (pair + 1 + j) % PAIRS
+                self.cancel_lag[pair, span] = WINDOW_START + np.arange(NEXT_TAPS)
+                turn[span] = np.arange(NEXT_TAPS) % 4
+        self.cancel_is_next[EC_TAPS:] = True
+        self.cancel_turn = np.array([turn == k for k in range(4)], dtype=float)
+        scale = 2.0 ** (np.where(self.cancel_is_next[None, None, :], self.cancel_shift[:, :, 1:2],
+                                 self.cancel_shift[:, :, 0:1]) - 3.0)
+        self.cancel_scale = scale
+        self.cancel_limit = CANCEL_LIMIT * scale * 2.0 ** -18
+        self.taps = taps
+        self.not_main = np.ones(FFE_TAPS)
+        self.not_main[FFE_CURSOR] = 0.0
+
+    def reset_state(self):
+        batch = self.batch
+        regs = self.regs
+        self.ffe_main = regs["ffe_main_init"] / 2.0 ** 18
+        self.gain_start = regs["gain_init"] / 2.0 ** 16
+        self.ffe = np.zeros((batch, PAIRS, FFE_TAPS))
+        self.ffe[:, :, FFE_CURSOR] = self.ffe_main
+        self.gain = np.full((batch, PAIRS), self.gain_start)
+        self.cancel = np.zeros((batch, PAIRS, self.taps))
+        self.dfe = np.zeros((batch, PAIRS, DFE_TAPS))
+        self.ffe_ring = np.repeat(self.ffe[None], RING, axis=0)
+        self.gain_ring = np.repeat(self.gain[None], RING, axis=0)
+        self.cancel_ring = np.repeat(self.cancel[None], RING, axis=0)
+        self.dfe_ring = np.repeat(self.dfe[None], RING, axis=0)
+        self.history = np.zeros((batch, PAIRS, DFE_TAPS))
+        self.last_r = np.zeros((batch, PAIRS))
+        self.last_a = np.zeros((batch, PAIRS))
+
+        # Timing loop, phase command and AFE
+        start = np.array([point.afe_phase for point in self.points], dtype=float)
+        self.phi = start.copy()
+        self.freq = np.zeros(batch)
+        self.detector = np.zeros((DETECTOR_DEPTH, batch))
+        self.command = start.astype(np.int64)
+        self.port_phase = [self.command.copy() for _ in range(AFE_COMMAND_DELAY + 2)]
+        self.position = np.array([design_position(point.afe_phase) for point in self.points], dtype=np.int64)
+        self.slips = np.zeros((batch, 2), dtype=np.int64)
+        self.freq_clamps = np.zeros(batch, dtype=np.int64)
+
+        # Gain loop
+        self.gain_code = np.full(batch, regs["afe_gain"], dtype=np.int64)
+        self.agc_low = np.array([FULL_SCALE_BAND[0] if point.full_scale else regs["agc_low"] for point in self.points])
+        self.agc_high = np.array([FULL_SCALE_BAND[1] if point.full_scale else regs["agc_high"]
+                                  for point in self.points])
+        self.code_history = [self.gain_code.copy() for _ in range(AFE_COMMAND_DELAY + 2)]
+        self.window_peak = np.zeros(batch)
+        self.window_rails = np.zeros(batch, dtype=np.int64)
+        self.rail_windows = np.zeros(batch, dtype=np.int64)
+        self.compensation = np.zeros((GAIN_COMP_DELAY + 1, batch))
+        self.rail_steps = np.zeros(batch, dtype=np.int64)
+
+        # Sequencer
+        self.phase = np.zeros(batch, dtype=np.int64)
+        self.last_phase = np.zeros(batch, dtype=np.int64)
+        self.role_leader = np.array([point.role == "leader" for point in self.points])
+        self.step = np.full(batch, IDLE_STEP, dtype=np.int64)
+        self.step_timer = np.zeros(batch, dtype=np.int64)
+        self.far_end = np.zeros(batch, dtype=bool)
+        self.far_run = np.zeros(batch, dtype=np.int64)
+        self.mse = np.full((batch, PAIRS), AVERAGE_MAX)
+        self.signal = np.zeros((batch, PAIRS))
+        self.residual = np.zeros((batch, PAIRS))
+        self.status = np.zeros(batch, dtype=bool)
+        self.good_run = np.zeros((batch, PAIRS), dtype=np.int64)
+        self.fail_run = np.zeros((batch, PAIRS), dtype=np.int64)
+        self.minwait = np.zeros(batch, dtype=np.int64)
+        self.maxwait = np.zeros(batch, dtype=np.int64)
+        self.maxwait_expiries = np.zeros(batch, dtype=np.int64)
+
+        # PHY control of both ends, which leave IDLE after IDLE_CYCLES
+        self.dut_state = np.full(batch, IDLE, dtype=np.int64)
+        self.dut_state_held = self.dut_state.copy()
+        self.partner_state = np.full(batch, IDLE, dtype=np.int64)
+        self.state_start = np.zeros(batch, dtype=np.int64)
+        self.partner_start = np.zeros(batch, dtype=np.int64)
+        self.signal_start = np.full(batch, -1, dtype=np.int64)
+        self.partner_ok = np.zeros(batch, dtype=bool)
+        self.partner_delay = np.array([point.partner_delay for point in self.points], dtype=np.int64)
+        self.port_status = np.zeros(batch, dtype=bool)
+
+        # Records
+        self.training_entry = np.full(batch, -1, dtype=np.int64)
+        self.data_entry = np.full(batch, -1, dtype=np.int64)
+        self.ok_cycle = np.full(batch, -1, dtype=np.int64)
+        self.ok_snr = np.full((batch, PAIRS), np.nan)
+        self.drops = np.zeros(batch, dtype=np.int64)
+        self.error_power = np.zeros((batch, PAIRS))
+        self.level_power = np.zeros((batch, PAIRS))
+        self.data_decisions = np.zeros((batch, PAIRS, DATA_SYMBOLS), dtype=np.int8)
+        self.data_reference = np.zeros((batch, DATA_SYMBOLS), dtype=np.int64)
+        self.data_count = np.zeros(batch, dtype=np.int64)
+        self.data_phase0 = np.zeros(batch)
+
+    # Outside world of one cycle
+
+    def phy_control(self, cycle):
+        """Both ends of PHY control on the status of the previous cycle, as the testbench runs them."""
+        status = self.port_status
+        if cycle == IDLE_CYCLES:
+            self.dut_state = np.where(self.role_leader, TRAINING, SILENT)
+            self.partner_state = np.where(self.role_leader, SILENT, TRAINING)
+            self.training_entry = np.where(self.role_leader, cycle, -1)
+            self.state_start[:] = cycle
+            self.partner_start[:] = cycle
+        dwell = cycle - self.state_start >= 64
+        starts_signal = (self.signal_start < 0) & ((self.dut_state == TRAINING) | (self.dut_state == DATA))
+        self.signal_start = np.where(starts_signal, cycle, self.signal_start)
+        self.partner_ok |= (self.signal_start >= 0) & (cycle - self.signal_start >= self.partner_delay)
+
+        to_training = (self.dut_state == SILENT) & status & dwell
+        to_data = (self.dut_state == TRAINING) & status & self.partner_ok & dwell
+        dropped = (self.dut_state == DATA) & ~status
+        self.training_entry = np.where(to_training, cycle, self.training_entry)
+        self.data_entry = np.where(to_data, cycle, self.data_entry)
+        self.drops += dropped
+        self.dut_state = np.where(to_training, TRAINING, np.where(to_data, DATA, self.dut_state))
+        self.state_start = np.where(to_training | to_data, cycle, self.state_start)
+
+        # A drop in DATA ends the measurement of that point, so the port stays in DATA here
+        partner_dwell = cycle - self.partner_start >= 64
+        partner_training = (self.partner_state == SILENT) & self.partner_ok & partner_dwell
+        partner_data = (self.partner_state == TRAINING) & self.partner_ok & status & partner_dwell
+        self.partner_state = np.where(partner_training, TRAINING,
+                                      np.where(partner_data, DATA, self.partner_state))
+        self.partner_start = np.where(partner_training | partner_data, cycle, self.partner_start)
+
+    def draw(self, kind):
+        # Take symbols and noise from blocks drawn ahead, so the generator runs once per block
+        pool = self.pools.get(kind)
+        if pool is None or self.pool_index[kind] >= len(pool):
+            if kind == "noise":
+                pool = self.rng.standard_normal((POOL_BLOCK, self.batch, PAIRS))
+            else:
+                pool = self.rng.integers(0, 20, (POOL_BLOCK, self.batch, PAIRS))
+            self.pools[kind] = pool
+            self.pool_index[kind] = 0
+        value = pool[self.pool_index[kind]]
+        self.pool_index[kind] += 1
+        return value
+
+    def symbols(self, state):
+        # One draw gives a PAM5 level (value mod 5) and an independent training pick (value mod 4)
+        value = self.draw("symbols")
+        pick = value % 4
+        training = np.where(pick == 0, -2, np.where(pick == 3, 2, 0))
+        return np.where(state == DATA, value % 5 - 2, np.where(state == TRAINING, training, 0))
+
+    def partner_symbols(self, newest):
+        # Draw every partner symbol up to newest in the mode of the partner's state
+        batch_index = np.arange(self.batch)
+        while True:
+            need = self.partner_next <= newest
+            if not need.any():
+                return
+            symbol = self.symbols(self.partner_state[:, None])
+            rows = batch_index[need]
+            self.partner[rows, :, self.partner_next[need]] = symbol[need]
+            self.partner_next[need] += 1
+
+    def sample(self, cycle):
+        """AFE step and the ADC samples of both lanes."""
+        target = self.port_phase[0]
+        distance = (target - self.position) % PHASES
+        self.position += np.where(distance == 0, 0, np.where(distance <= PHASES // 2, 1, -1))
+        afe_gain = 2.0 ** ((self.code_history[0] - 32) / 16.0)
+
+        # Partner time of both samples, and every partner symbol that they reach
+        index = 2 * cycle + np.arange(2)[:, None]
+        partner_time = (index + self.position[None, :] / PHASES) * self.ratio + self.arrival
+        newest = np.floor(partner_time).astype(np.int64)
+        self.partner_symbols(int(newest.max()) + 1 + PARTNER_LOOKAHEAD)
+        self.tx[:, :, 2 * cycle + TX_PAD] = self.symbols(self.dut_state[:, None])
+        self.tx[:, :, 2 * cycle + 1 + TX_PAD] = self.symbols(self.dut_state[:, None])
+
+        # Far end between two phase codes, as the testbench interpolates it
+        code = (partner_time - newest) * PHASES
+        row = np.floor(code).astype(np.int64).ravel()
+        weight = (code.ravel() - row)[:, None, None, None]
+        rows = self.lane_rows
+        table = (1.0 - weight) * self.far_table[rows, :, :, row] + weight * self.far_table[rows, :, :, row + 1]
+        window = self.partner[rows[:, None, None], self.source_index, newest.ravel()[:, None, None] - self.tap_index]
+        value = np.einsum("brst,bst->br", table, window.astype(float)).reshape(2, self.batch, PAIRS)
+
+        # Echo and NEXT from the local transmitter
+        last = 2 * cycle + 1 + TX_PAD
+        local = self.tx[:, :, last - self.echo_length:last + 1][:, :, ::-1].astype(float)
+        echo = np.stack((np.einsum("brst,bst->br", self.echo_filter, local[:, :, 1:]),
+                         np.einsum("brst,bst->br", self.echo_filter, local[:, :, :-1])))
+        value += self.echo_scale[:, None] * echo
+        value += self.noise_rms[:, None] * np.stack((self.draw("noise"), self.draw("noise")))
+
+        gained = value * afe_gain[:, None]
+        sample = np.clip(np.floor(gained + 0.5), -512.0, 511.0)
+        rail = (sample >= 511.0) | (sample <= -512.0)
+        self.window_rails += rail.sum(axis=(0, 2))
+        self.window_peak = np.maximum(self.window_peak, np.abs(sample).max(axis=(0, 2)))
+        self.x_ring[:, :, (2 * cycle) % SAMPLE_RING] = sample[0]
+        self.x_ring[:, :, (2 * cycle + 1) % SAMPLE_RING] = sample[1]
+        self.time_ring[:, (2 * cycle) % SAMPLE_RING] = partner_time[0]
+        self.time_ring[:, (2 * cycle + 1) % SAMPLE_RING] = partner_time[1]
+        self.rail_ring[:, :, cycle % RAIL_RING] = rail.any(axis=0)
+
+    # Receiver of one cycle
+
+    def holdoff(self, cycle):
+        # Rail samples of cycles c - 21 to c - 7 hold the pair off
+        slots = (cycle - np.arange(HOLDOFF_FIRST, HOLDOFF_LAST + 1)) % RAIL_RING
+        return self.rail_ring[:, :, slots].any(axis=2)
+
+    def receive(self, cycle, held_off, training):
+        """Symbols 2n and 2n + 1 with n = cycle - 9, whose updates are computed in this cycle."""
+        n = cycle - UPDATE_CYCLE
+        ffe_used = self.ffe_ring[(n + 2) % RING]
+        cancel_used = self.cancel_ring[(n + 3) % RING]
+        gain_used = self.gain_ring[(n + 4) % RING]
+        early = self.dfe_ring[(n + 6) % RING]
+        late = self.dfe_ring[(n + 7) % RING]
+        lanes = []
+        for lane in range(2):
+            m = 2 * n + lane
+            x_taps = self.x_ring[:, :, (m + FFE_CURSOR - np.arange(FFE_TAPS)) % SAMPLE_RING]
+            cancel_taps = self.tx[:, self.cancel_source, m + TX_PAD - self.cancel_lag].astype(float)
+            s = np.einsum("bpk,bpk->bp", ffe_used, x_taps)
+            f = np.clip(gain_used * s / 256.0, -FFE_OUT_LIMIT, FFE_OUT_LIMIT - 1.0 / 256.0)
+            total = f - np.einsum("bpk,bpk->bp", cancel_used, cancel_taps)
+            r = np.clip(total, SUM_LOW, SUM_HIGH)
+            used = early.copy()
+            used[:, :, :2 + lane] = late[:, :, :2 + lane]
+            y = np.clip(total - np.einsum("bpk,bpk->bp", used, self.history), SUM_LOW, SUM_HIGH)
+            a = np.where(training[:, None], np.where(y >= 1.0, 2.0, np.where(y < -1.0, -2.0, 0.0)),
+                         np.clip(np.floor(y + 0.5), -2.0, 2.0))
+            lanes.append((x_taps, cancel_taps, self.history.copy(), a, y - a, r, m))
+            self.history = np.concatenate((a[:, :, None], self.history[:, :, :-1]), axis=2)
+        return lanes
+
+    def gated(self, step):
+        # FFE, DFE and gain trim of a pair wait while its MSE is at or above MSE_GATE in a gated step
+        level = self.regs["mse_gate"] * AVERAGE_LSB
+        return (self.steps["gate"][step].astype(bool)[:, None]) & (level > 0) & (self.mse >= level)
+
+    def adapt(self, cycle, lanes, held_off, mask, mu, residual, gated):
+        """LMS updates of the cycle, then the gain compensation, which wins over the gain update."""
+        free = ~held_off
+        rate = [mu[:, unit, None] * (((mask[:, None] >> unit) & 1).astype(bool) & free & (~gated if unit >= 2 else True))
+                for unit in range(5)]
+        gain_before = self.gain.copy()
+        cancel_rate = self.cancel_scale * (rate[0][:, :, None] * ~self.cancel_is_next
+                                           + rate[1][:, :, None] * self.cancel_is_next)
+        ffe_step = 0.0
+        gain_step = 0.0
+        cancel_step = 0.0
+        dfe_step = 0.0
+        for x_taps, cancel_taps, history, a, e, r, m in lanes:
+            ffe_step = ffe_step + (rate[2] * e)[:, :, None] * x_taps
+            gain_step = gain_step + rate[4] * e * a
+            error = np.where(residual[:, None], r, e)
+            cancel_step = cancel_step + (error[:, :, None] * self.cancel_turn[m % 4]) * cancel_taps
+            dfe_step = dfe_step + (rate[3] * e)[:, :, None] * history
+        self.ffe -= (2.0 ** -10 * self.not_main) * ffe_step
+        self.gain -= 4.0 * gain_step
+        self.cancel += cancel_rate * cancel_step
+        self.dfe += 2.0 * dfe_step
+        np.clip(self.ffe, -FFE_LIMIT, FFE_LIMIT, out=self.ffe)
+        np.clip(self.gain, 0.0, GAIN_LIMIT, out=self.gain)
+        np.clip(self.cancel, -self.cancel_limit, self.cancel_limit, out=self.cancel)
+        np.clip(self.dfe, -DFE_LIMIT, DFE_LIMIT, out=self.dfe)
+
+        factor = self.compensation[cycle % (GAIN_COMP_DELAY + 1)]
+        compensate = factor != 0.0
+        if compensate.any():
+            self.gain = np.where(compensate[:, None], np.clip(gain_before * factor[:, None], 0.0, GAIN_LIMIT),
+                                 self.gain)
+        self.compensation[cycle % (GAIN_COMP_DELAY + 1)] = 0.0
+
+    def reinitialize(self, rows):
+        self.ffe[rows] = 0.0
+        self.ffe[rows, :, FFE_CURSOR] = self.ffe_main
+        self.gain[rows] = self.gain_start
+        self.cancel[rows] = 0.0
+        self.dfe[rows] = 0.0
+
+    # Sequencer, timing loop and gain loop of one cycle
+
+    def sequence(self, cycle, lanes, held_off, training):
+        """Averages, status, far-end flag, timers and schedule; returns the failing pairs."""
+        regs = self.regs
+        steps = self.steps
+        step = self.step
+        active = self.phase != IDLE
+        symbol_set = training.astype(int)
+        signal_level = self.levels["signal"][symbol_set][:, None]
+        ok_level = self.levels["mse_ok"][symbol_set][:, None]
+        fail_level = self.levels["mse_fail"][symbol_set][:, None]
+        counted = self.counted
+
+        # Status rules on the averages held in this cycle
+        good = (self.signal >= signal_level) & (self.mse < ok_level) & ~held_off
+        failing = (self.mse > fail_level) | (self.signal < signal_level)
+        hold = steps["status_hold"][step].astype(bool) | ~active
+        minwait_done = self.minwait >= regs["minwait"] * 256
+        goes_ok = np.all(~counted | (good & (self.good_run + 1 >= max(regs["ok_hold"], 1))), axis=1)
+        goes_ok &= minwait_done & ~hold
+        goes_bad = np.any(counted & failing & (self.fail_run + 1 >= max(regs["fail_hold"], 1)), axis=1) & ~hold
+        self.good_run = np.where(hold[:, None], self.good_run, np.where(good, np.minimum(self.good_run + 1, RUN_MAX), 0))
+        self.fail_run = np.where(hold[:, None], self.fail_run,
+                                 np.where(failing, np.minimum(self.fail_run + 1, RUN_MAX), 0))
+        rises = goes_ok & ~goes_bad & ~self.status
+        self.status = np.where(goes_bad, False, np.where(goes_ok, True, self.status))
+
+        # Far-end flag on the residual average
+        far = np.all(~counted | (self.residual >= regs["far_end_level"] * AVERAGE_LSB), axis=1)
+        exit_far = steps["exit_far_end"][step].astype(bool)
+        fires = far & (self.far_run + 1 >= regs["far_end_hold"]) & exit_far
+        self.far_run = np.where(exit_far, np.where(far, self.far_run + 1, 0), 0)
+        step_ends = (~steps["last"][step].astype(bool) & (self.step_timer >= steps["duration"][step] * 256)
+                     & (self.far_end | ~exit_far))
+        self.far_end |= fires
+
+        # Averages of both symbols, held while the pair is held off
+        keep = held_off | ~active[:, None]
+        for x_taps, cancel_taps, history, a, e, r, m in lanes:
+            self.mse = np.where(keep, self.mse, self.mse + (e * e - self.mse) * 2.0 ** -regs["mse_shift"])
+            self.signal = np.where(keep, self.signal, self.signal + (a * a - self.signal) * 2.0 ** -regs["signal_shift"])
+            self.residual = np.where(keep, self.residual,
+                                     self.residual + (r * r - self.residual) * 2.0 ** -regs["residual_shift"])
+
+        # Timers
+        self.minwait = np.where(active, self.minwait + 1, 0)
+        searching = (self.phase == SILENT) | (self.phase == TRAINING)
+        reset_maxwait = (self.phase != self.last_phase) | ~searching | self.status
+        expires = ~reset_maxwait & (regs["maxwait"] > 0) & (self.maxwait >= regs["maxwait"] * 256)
+        self.maxwait = np.where(reset_maxwait | expires, 0, self.maxwait + 1)
+        self.maxwait_expiries += expires
+
+        # Schedule: a phase change or an expiry restarts it, otherwise a step may end
+        changed = self.phase != self.last_phase
+        restart = changed | expires
+        first = self.first_steps[self.role_leader.astype(int), self.phase]
+        self.step = np.where(restart, first, np.where(step_ends, (step + 1) % 16, step))
+        self.step_timer = np.where(restart | step_ends, 0, np.minimum(self.step_timer + 1, 2 ** 16 - 1))
+        self.far_end &= ~restart
+        self.far_run = np.where(restart, 0, self.far_run)
+        self.good_run = np.where(restart[:, None], 0, self.good_run)
+        self.fail_run = np.where(restart[:, None], 0, self.fail_run)
+        fresh = (changed & searching) | expires
+        self.mse = np.where(fresh[:, None], AVERAGE_MAX, self.mse)
+        self.signal = np.where(fresh[:, None], 0.0, self.signal)
+        self.residual = np.where(fresh[:, None], 0.0, self.residual)
+        forced = expires | (changed & ~self.role_leader & (self.phase == TRAINING))
+        self.status &= ~forced
+        rises &= ~forced
+        reinit = expires & (self.phase == TRAINING)
+        if reinit.any():
+            self.reinitialize(reinit)
+        self.last_phase = self.phase.copy()
+        return failing, rises
+
+    def timing(self, cycle, lanes, held_off, failing, training, taps_before):
+        """Detector, two pipeline registers, second-order loop and the slewed phase command."""
+        regs = self.regs
+        pairs = self.timing_pairs
+        counted = self.counted
+        (_, _, _, a0, _, r0, _), (_, _, _, a1, _, r1, _) = lanes
+        z = r0 * self.last_a - self.last_r * a0 + r1 * a0 - r0 * a1
+        weight = self.last_a ** 2 + a0 ** 2
+        self.last_r = r1
+        self.last_a = a1
+        qualify = self.regs["timing_qualify"] * AVERAGE_LSB
+        qualified = pairs * (self.mse_held < qualify) if qualify > 0 else pairs
+        z_sum = 256.0 * np.sum(qualified * z, axis=1)
+        q_sum = np.sum(qualified * taps_before * weight, axis=1)
+        symbol_set = np.where(training, 1, 0)
+        scale = np.array(regs["timing_scale"], dtype=float)[symbol_set]
+        target = np.array(regs["timing_target"], dtype=float)[symbol_set]
+        detector_now = (8.0 * z_sum - q_sum) * scale / 128.0 - target
+        detector = self.detector[1].copy()
+        self.detector[1] = self.detector[0]
+        self.detector[0] = detector_now
+
+        # Timing mode of this cycle
+        mode = self.steps["timing"][self.step].copy()
+        moving = (mode == ACQUIRE) | (mode == TRACK)
+        mode = np.where(moving & np.any(held_off & (pairs > 0), axis=1), COAST, mode)
+        both = counted & (pairs > 0)
+        lost = np.any(both, axis=1) & np.all(~both | failing, axis=1) & (self.phase != IDLE)
+        mode = np.where((mode == TRACK) & lost, COAST, mode)
+        mode = np.where(self.role_leader, HOLD, mode)
+
+        gains = regs["timing_gain"]
+        kp = np.where(mode == ACQUIRE, gains & 0x1F, (gains >> 10) & 0x1F)
+        ki = np.where(mode == ACQUIRE, (gains >> 5) & 0x1F, (gains >> 15) & 0x1F)
+        limit = 256.0 * regs["freq_limit"]
+        moving = (mode == ACQUIRE) | (mode == TRACK)
+        unclamped = self.freq + detector * 256.0 * 2.0 ** -ki
+        new_freq = np.clip(unclamped, -limit, limit)
+        self.freq_clamps += moving & (new_freq != unclamped)
+        step = np.where(moving, self.freq * 2.0 ** -24 + detector * 256.0 * 2.0 ** -(kp + 16),
+                        np.where(mode == COAST, self.freq * 2.0 ** -24, 0.0))
+        held_phi = self.phi
+        self.freq = np.where(moving, new_freq, self.freq)
+        self.phi = (self.phi + step) % PHASES
+
+        # Command slews one code toward the integer phase held in this cycle
+        distance = (np.floor(held_phi).astype(np.int64) - self.command) % PHASES
+        forward = (distance >= 1) & (distance <= 64)
+        backward = distance > 64
+        self.slips[:, 0] += forward & (self.command == PHASES - 1)
+        self.slips[:, 1] += backward & (self.command == 0)
+        self.command = (self.command + forward - backward) % PHASES
+        self.port_phase = self.port_phase[1:] + [self.command.copy()]
+
+    def gain_loop(self, cycle):
+        regs = self.regs
+        window = max(regs["agc_window"], 4)
+        if cycle & ((1 << window) - 1) != (1 << window) - 1:
+            self.code_history = self.code_history[1:] + [self.gain_code.copy()]
+            return
+        on = self.steps["agc"][self.step].astype(bool)
+        down_only = on & self.steps["agc_down"][self.step].astype(bool)
+        enough = (regs["rail_limit"] > 0) & (self.window_rails >= regs["rail_limit"])
+        self.rail_windows = np.where(enough, self.rail_windows + 1, 0)
+        rail_step = self.rail_windows >= 3
+        self.rail_windows = np.where(rail_step, 0, self.rail_windows)
+        self.rail_steps += rail_step
+        down = rail_step | (on & (self.window_peak > self.agc_high))
+        up = ~down & on & ~down_only & (self.window_peak < self.agc_low)
+        down &= self.gain_code > 0
+        up &= self.gain_code < 63
+        self.gain_code = self.gain_code - down + up
+        slot = (cycle + GAIN_COMP_DELAY) % (GAIN_COMP_DELAY + 1)
+        self.compensation[slot] = np.where(down, GAIN_DOWN_FACTOR, np.where(up, GAIN_UP_FACTOR, 0.0))
+        self.window_peak[:] = 0.0
+        self.window_rails[:] = 0
+        self.code_history = self.code_history[1:] + [self.gain_code.copy()]
+
+    # Records and the run
+
+    def record(self, cycle, lanes, rises):
+        # Start-up time at the leader's first OK and the follower's second OK
+        counts = self.ok_cycle < 0
+        after_entry = self.role_leader | ((self.training_entry >= 0) & (cycle > self.training_entry + 2))
+        new_ok = rises & counts & after_entry
+        if new_ok.any():
+            self.ok_cycle = np.where(new_ok, cycle, self.ok_cycle)
+            self.ok_snr = np.where(new_ok[:, None], 10.0 * np.log10(2.0 / self.mse), self.ok_snr)
+
+        # Decisions of the first DATA symbols, with the partner time of their samples
+        n = cycle - UPDATE_CYCLE
+        collect = (self.data_entry >= 0) & (n >= self.data_entry) & (self.data_count < DATA_SYMBOLS)
+        if collect.any():
+            starting = collect & (self.data_count == 0)
+            for x_taps, cancel_taps, history, a, e, r, m in lanes:
+                times = self.time_ring[:, m % SAMPLE_RING]
+                self.data_phase0 = np.where(starting, times - np.floor(times), self.data_phase0)
+                rows = np.flatnonzero(collect & (self.data_count < DATA_SYMBOLS))
+                slot = self.data_count[rows]
+                self.data_decisions[rows, :, slot] = a[rows]
+                self.data_reference[rows, slot] = np.floor(times[rows] - self.data_phase0[rows] + 0.5)
+                self.data_count[rows] += 1
+
+        settled = (self.data_entry >= 0) & (n >= self.data_entry + self.data_cycles - SETTLED_CYCLES) \
+            & (n < self.data_entry + self.data_cycles)
+        if settled.any():
+            for x_taps, cancel_taps, history, a, e, r, m in lanes:
+                self.error_power += settled[:, None] * e * e
+                self.level_power += settled[:, None] * a * a
+
+    def finished(self, cycle):
+        silent = self.training_entry < 0
+        waiting = (self.data_entry < 0) & np.where(silent, cycle < SILENT_ALLOWANCE,
+                                                   cycle < self.training_entry + self.limit_cycles)
+        in_data = (self.data_entry >= 0) & (cycle < self.data_entry + self.data_cycles + UPDATE_CYCLE + 1)
+        return not np.any(waiting | in_data) or cycle >= self.total_cycles - 1
+
+    def run(self, log=None, trace_every=8192):
+        log = log or (lambda text: print(text, flush=True))
+        cycle = 0
+        while True:
+            self.phase = self.dut_state_held
+            self.phy_control(cycle)
+            self.dut_state_held = self.dut_state.copy()
+            self.sample(cycle)
+            held_off = self.holdoff(cycle)
+            training = (self.phase == SILENT) | (self.phase == TRAINING)
+            rises = np.zeros(self.batch, dtype=bool)
+            if cycle >= UPDATE_CYCLE:
+                lanes = self.receive(cycle, held_off, training)
+                taps_before = 2048.0 * self.dfe[:, :, 0] + 4096.0 * (self.ffe[:, :, FFE_CURSOR + 1]
+                                                                   - self.ffe[:, :, FFE_CURSOR - 1])
+                step = self.step
+                gated = self.gated(step)
+                self.mse_held = self.mse.copy()
+                self.adapt(cycle, lanes, held_off, self.steps["mask"][step], self.steps["mu"][step],
+                           self.steps["residual"][step].astype(bool), gated)
+                failing, rises = self.sequence(cycle, lanes, held_off, training)
+                self.timing(cycle, lanes, held_off, failing, training, taps_before)
+                self.record(cycle, lanes, rises)
+            else:
+                self.last_phase = self.phase.copy()
+                self.port_phase = self.port_phase[1:] + [self.command.copy()]
+            self.gain_loop(cycle)
+            slot = cycle % RING
+            self.ffe_ring[slot] = self.ffe
+            self.gain_ring[slot] = self.gain
+            self.cancel_ring[slot] = self.cancel
+            self.dfe_ring[slot] = self.dfe
+            self.port_status = self.status.copy()
+
+            if trace_every and cycle % trace_every == trace_every - 1:
+                self.trace_line(cycle, log)
+            if self.finished(cycle):
+                return cycle
+            cycle += 1
+
+    def trace_line(self, cycle, log):
+        with np.errstate(divide="ignore"):
+            snr = 10.0 * np.log10(2.0 / self.mse)
+        ok = int(np.sum(self.ok_cycle >= 0))
+        data = int(np.sum(self.data_entry >= 0))
+        log(f"bgt_lms_model: cycle {cycle + 1}, {ok} of {self.batch} points OK, {data} in DATA, "
+            f"lowest pair SNR from MSE {np.min(snr):.1f} dB")
+        if self.batch <= 4:
+            for b in range(self.batch):
+                log(f"bgt_lms_model:   {self.points[b].label}: state {self.dut_state[b]} step {self.step[b]} "
+                    f"status {int(self.status[b])} command {self.command[b]} freq {self.freq[b] * 2.0 ** -24:.4f} "
+                    f"gain code {self.gain_code[b]} trim {' '.join(f'{g:.2f}' for g in self.gain[b])} "
+                    f"SNR {' '.join(f'{v:.1f}' for v in snr[b])} dB")
+
+    def results(self):
+        """Start-up time, SNR at OK and settled, and decision errors of every point."""
+        out = []
+        for b, point in enumerate(self.points):
+            count = int(self.data_count[b])
+            errors = np.full(PAIRS, -1)
+            if count >= DATA_SYMBOLS:
+                for pair in range(PAIRS):
+                    decided = self.data_decisions[b, pair]
+                    best = None
+                    for delay in range(24):
+                        sent = self.partner[b, pair, self.data_reference[b] - delay]
+                        wrong = int(np.sum(decided != sent))
+                        best = wrong if best is None else min(best, wrong)
+                    errors[pair] = best
+            with np.errstate(divide="ignore", invalid="ignore"):
+                settled = 10.0 * np.log10(self.level_power[b] / self.error_power[b])
+            start = self.ok_cycle[b] - self.training_entry[b]
+            out.append({
+                "point": point,
+                "ok_symbols": 2 * int(start) if self.ok_cycle[b] >= 0 else -1,
+                "ok_snr": self.ok_snr[b],
+                "settled_snr": settled if self.level_power[b].min() > 0 else np.full(PAIRS, np.nan),
+                "errors": errors,
+                "drops": int(self.drops[b]),
+                "final_snr": 10.0 * np.log10(2.0 / self.mse[b]),
+                "data": bool(self.data_entry[b] >= 0),
+            })
+        return out
+
+
+# Start-up study over a grid of points
+
+# Cycles that the leader's partner stays silent, as in the start-up tests
+LEADER_PARTNER_DELAY = {0: 2000, 50: 12000, 100: 30000}
+FOLLOWER_PARTNER_DELAY = 4000
+
+
+def read_design(path):
+    design = {"echo_shift": [0] * PAIRS, "next_shift": [0] * PAIRS}
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if fields[0] == "afe_phase":
+                design["afe_phase"] = int(fields[4])
+            elif fields[0] in ("echo_shift", "next_shift"):
+                design[fields[0]][int(fields[1])] = int(fields[4])
+    return design
+
+
+def study_specs(args):
+    if args.points:
+        specs = []
+        for entry in args.points.split(","):
+            role, length, level, ppm, seed, phase = entry.split(":")
+            specs.append({"role": role, "length": int(length), "level": level, "ppm": float(ppm),
+                          "seed": int(seed), "phase": int(phase)})
+        return specs
+    specs = []
+    for role in args.roles.split(","):
+        for length in (int(value) for value in args.lengths.split(",")):
+            for level in args.levels.split(","):
+                offsets = [0.0] if role == "leader" else [float(value) for value in args.ppm.split(",")]
+                for ppm in offsets:
+                    for seed in (int(value) for value in args.seeds.split(",")):
+                        for phase in range(0, PHASES, PHASES // args.phases):
+                            specs.append({"role": role, "length": length, "level": level, "ppm": ppm,
+                                          "seed": seed, "phase": phase})
+    return specs
+
+
+def spec_label(spec):
+    offset = "" if spec["role"] == "leader" else f" {spec['ppm']:+.0f} ppm"
+    return (f"{spec['role']} {spec['length']} m {spec['level']}{offset} seed {spec['seed']} "
+            f"phase {spec['phase']}")
+
+
+def run_specs(job):
+    """One batch of grid points in one process; returns plain records."""
+    specs, args, registers, options, number = job
+    import bgt_double_model
+    channels = {}
+    points = []
+    for spec in specs:
+        key = (spec["length"], spec["seed"])
+        if key not in channels:
+            stem = f"{args.channel_dir}/{{}}_{spec['length']}m_s{spec['seed']}.txt"
+            channels[key] = (bgt_double_model.Channel(stem.format("channel")), read_design(stem.format("coef")))
+        channel, design = channels[key]
+        leader = spec["role"] == "leader"
+        points.append(GridPoint(channel, design["echo_shift"], design["next_shift"], design["afe_phase"],
+                                spec["role"], afe_phase=spec["phase"], ppm=spec["ppm"],
+                                full_scale=spec["level"] == "full",
+                                partner_delay=LEADER_PARTNER_DELAY[spec["length"]] if leader else FOLLOWER_PARTNER_DELAY,
+                                label=spec_label(spec)))
+    port = PortBatch(points, registers, limit_cycles=args.limit_cycles, data_cycles=args.data_cycles,
+                     seed=args.seed + number, options=options)
+
+    def log(text):
+        print(f"batch {number}: {text}", flush=True)
+
+    start = time.time()
+    cycles = port.run(log=log, trace_every=args.trace)
+    elapsed = time.time() - start
+    log(f"{len(specs)} points, {cycles + 1} cycles in {elapsed:.0f} s "
+        f"({1e3 * elapsed / (cycles + 1):.2f} ms per cycle)")
+    records = []
+    for spec, result in zip(specs, port.results()):
+        record = dict(spec)
+        record.update({key: value for key, value in result.items() if key != "point"})
+        records.append(record)
+    return records
+
+
+def passes(record, limit_symbols):
+    if record["ok_symbols"] < 0 or record["ok_symbols"] > limit_symbols or not record["data"]:
+        return False
+    if record["drops"] or np.any(record["errors"] < 0):
+        return False
+    return record["length"] >= 100 or int(np.sum(record["errors"])) == 0
+
+
+def figures(values):
+    return " ".join("-" if np.isnan(value) else f"{value:.1f}" for value in values)
+
+
+def print_table(records, limit_symbols):
+    print(f"{'point':<46} {'OK symbols':>10}  {'SNR at OK, dB':<20} {'settled SNR, dB':<20} {'errors':<16} result")
+    for record in records:
+        ok = record["ok_symbols"]
+        errors = " ".join(str(value) if value >= 0 else "-" for value in record["errors"])
+        print(f"{spec_label(record):<46} {ok if ok >= 0 else '-':>10}  {figures(record['ok_snr']):<20} "
+              f"{figures(record['settled_snr']):<20} {errors:<16} "
+              f"{'pass' if passes(record, limit_symbols) else 'FAIL'}", flush=True)
+
+
+def summary_rows(records, limit_symbols):
+    """One row per role, length, level and offset, over the phases and seeds."""
+    groups = {}
+    for record in records:
+        key = (record["role"], record["length"], record["level"], record["ppm"])
+        groups.setdefault(key, []).append(record)
+    rows = []
+    for key, group in groups.items():
+        reached = [record["ok_symbols"] for record in group if record["ok_symbols"] >= 0]
+        ok_snr = np.array([np.nanmin(record["ok_snr"]) if record["ok_symbols"] >= 0 else np.nan for record in group])
+        settled = np.array([np.nanmin(record["settled_snr"]) if record["data"] else np.nan for record in group])
+        errors = [int(np.sum(record["errors"])) for record in group if np.all(record["errors"] >= 0)]
+        rows.append({
+            "key": key,
+            "points": len(group),
+            "passed": sum(passes(record, limit_symbols) for record in group),
+            "ok_range": (min(reached), max(reached)) if reached else None,
+            "ok_count": len(reached),
+            "ok_snr": np.nanmin(ok_snr) if np.any(~np.isnan(ok_snr)) else np.nan,
+            "settled": np.nanmin(settled) if np.any(~np.isnan(settled)) else np.nan,
+            "errors": (sum(errors), max(errors)) if errors else None,
+        })
+    return rows
+
+
+def print_summary(records, limit_symbols):
+    print(f"{'role':<9} {'length':>6} {'level':<8} {'ppm':>5} {'pass':>7} {'OK symbols':>17} "
+          f"{'lowest SNR at OK':>16} {'lowest settled':>14} {'errors':>12}")
+    for row in summary_rows(records, limit_symbols):
+        role, length, level, ppm = row["key"]
+        span = f"{row['ok_range'][0]}..{row['ok_range'][1]}" if row["ok_range"] else "-"
+        errors = f"{row['errors'][0]} (max {row['errors'][1]})" if row["errors"] else "-"
+        print(f"{role:<9} {length:>6} {level:<8} {ppm:>+5.0f} {row['passed']:>3}/{row['points']:<3} {span:>17} "
+              f"{row['ok_snr']:>16.1f} {row['settled']:>14.1f} {errors:>12}", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Start-up study of the port in the double-precision cycle model")
+    parser.add_argument("--channel-dir", required=True, help="folder with channel_<L>m_s<S>.txt and coef files")
+    parser.add_argument("--roles", default="leader,follower")
+    parser.add_argument("--lengths", default="0,50,100")
+    parser.add_argument("--levels", default="nominal,full")
+    parser.add_argument("--ppm", default="150,-150", help="partner offsets of the follower")
+    parser.add_argument("--seeds", default="1,2,3", help="channel seeds")
+    parser.add_argument("--phases", type=int, default=8, help="phase points across the UI")
+    parser.add_argument("--batch", type=int, default=24, help="points per process")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--limit-cycles", type=int, default=150000, help="cycles from training start")
+    parser.add_argument("--data-cycles", type=int, default=16384)
+    parser.add_argument("--seed", type=int, default=1, help="stimulus seed")
+    parser.add_argument("--trace", type=int, default=16384, help="cycles between progress lines")
+    parser.add_argument("--register", action="append", default=[], metavar="NAME=VALUE",
+                        help="register value of the study, e.g. mse_ok=0x20000,0x20000")
+    parser.add_argument("--step", action="append", default=[], metavar="INDEX:CTRL:SHIFT",
+                        help="replace one schedule entry by its STEP_CTRL and STEP_SHIFT words")
+    parser.add_argument("--points", help="explicit points ROLE:LENGTH:LEVEL:PPM:SEED:PHASE, comma separated")
+    parser.add_argument("--out", help="also write the records to this file")
+    args = parser.parse_args()
+
+    registers = {}
+    for entry in args.register:
+        name, value = entry.split("=")
+        values = tuple(int(field, 0) for field in value.split(","))
+        registers[name] = values[0] if len(values) == 1 else values
+    if args.step:
+        schedule = list(RESET_SCHEDULE)
+        for entry in args.step:
+            index, ctrl, shift = (int(field, 0) for field in entry.split(":"))
+            schedule[index] = (ctrl, shift)
+        registers["schedule"] = schedule
+
+    specs = study_specs(args)
+    jobs = [(specs[first:first + args.batch], args, registers, {}, number)
+            for number, first in enumerate(range(0, len(specs), args.batch))]
+    print(f"bgt_lms_model: {len(specs)} points in {len(jobs)} batches on {args.jobs} processes", flush=True)
+    start = time.time()
+    with multiprocessing.Pool(args.jobs) as pool:
+        records = [record for batch in pool.imap(run_specs, jobs) for record in batch]
+    print(f"bgt_lms_model: study took {time.time() - start:.0f} s", flush=True)
+
+    limit_symbols = 2 * STARTUP_TARGET_CYCLES
+    print_table(records, limit_symbols)
+    print_summary(records, limit_symbols)
+    if args.out:
+        with open(args.out, "w") as out:
+            for record in records:
+                out.write(repr({key: (value.tolist() if isinstance(value, np.ndarray) else value)
+                                for key, value in record.items()}) + "\n")
+    failed = sum(not passes(record, limit_symbols) for record in records)
+    print(f"bgt_lms_model: {len(records) - failed} of {len(records)} points pass", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
