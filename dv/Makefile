@@ -56,7 +56,7 @@ TEST_TIMES := tests/bgt_test_times.txt
 RUN_TESTS = $(PYTHON) scripts/bgt_run_tests.py --binary $(BINARY) --list tests/bgt_test_list.txt \
   --known tests/known_failures.txt --jobs $(JOBS)
 
-.PHONY: all build channels test long clean
+.PHONY: all build channels test long study clean
 .SECONDARY: $(CHANNEL_FILES)
 
 all: test
@@ -122,6 +122,28 @@ long: build
 	@$(MAKE) --no-print-directory channels CHANNEL_DIR=$(LONG_CHANNEL_DIR) LMS_DATA_CYCLES=$(LONG_LMS_DATA_CYCLES)
 	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs_long --timeout 7200 +CHANNEL_DIR=$(LONG_CHANNEL_DIR) +LONG \
 	  +WATCHDOG=20000000
+
+# Start-up study in the double-precision cycle model, outside CI
+STUDY_DIR := $(BUILD_ABS)/study
+STUDY_LENGTHS := 0 50 100
+STUDY_SEEDS := 1 2 3
+STUDY_JOBS ?= 3
+STUDY_ARGS ?=
+
+define study_channel
+$(STUDY_DIR)/channel_$(1)m_s$(2).txt: scripts/bgt_channel.py
+	@mkdir -p $(STUDY_DIR)
+	@$(PYTHON) scripts/bgt_channel.py --length $(1) --seed $(2) --out $$@
+$(STUDY_DIR)/coef_$(1)m_s$(2).txt: $(STUDY_DIR)/channel_$(1)m_s$(2).txt scripts/bgt_double_model.py
+	@$(PYTHON) scripts/bgt_double_model.py --channel $$< --out $$@ > $$@.log
+endef
+$(foreach length,$(STUDY_LENGTHS),$(foreach seed,$(STUDY_SEEDS),$(eval $(call study_channel,$(length),$(seed)))))
+STUDY_FILES := $(foreach length,$(STUDY_LENGTHS),$(foreach seed,$(STUDY_SEEDS),$(STUDY_DIR)/coef_$(length)m_s$(seed).txt))
+
+study:
+	@$(MAKE) --no-print-directory -s -j $(STUDY_JOBS) $(STUDY_FILES)
+	@OMP_NUM_THREADS=1 $(PYTHON) scripts/bgt_lms_model.py --channel-dir $(STUDY_DIR) --jobs $(STUDY_JOBS) \
+	  --out $(STUDY_DIR)/records.txt $(STUDY_ARGS)
 
 clean:
 	rm -rf $(BUILD_ABS)
