@@ -431,7 +431,7 @@ state except the two cases in `Wait states`_.
    * - 0x148
      - STATUS_HOLD
      - RW
-     - 0x0800_0800
+     - 0x0800_2000
      - [15:0] OK_HOLD, [31:16] FAIL_HOLD, in cycles
    * - 0x14C
      - HOLD_TIMES
@@ -457,8 +457,8 @@ state except the two cases in `Wait states`_.
    * - 0x168
      - MSE_OK_TRAINING
      - RW
-     - 0x0010_3000
-     - [30:0] MSE_OK for training (about 15 dB)
+     - 0x0008_2000
+     - [30:0] MSE_OK for training (about 18 dB)
    * - 0x16C
      - MSE_FAIL_TRAINING
      - RW
@@ -479,13 +479,19 @@ state except the two cases in `Wait states`_.
      - RW
      - 0x0019_0000
      - [30:0] FAR_END_LEVEL (about 0.1 level squared)
+   * - 0x17C
+     - MSE_GATE
+     - RW
+     - 0x0020_4D5C
+     - [30:0] MSE_GATE, the ``A_mse`` at and above which a step with GATE
+       holds the pair's FFE, DFE and gain trim (about 12 dB)
    * - 0x200 + 8s
      - STEP_CTRL[s]
      - RW
      - see below
      - [4:0] MASK, [5] AGC, [6] AGC_DOWN_ONLY, [8] RESIDUAL,
        [10:9] TIMING_MODE, [11] STATUS_HOLD, [12] EXIT_FAR_END, [13] LAST,
-       [31:16] DURATION (units of 256 cycles)
+       [14] GATE, [31:16] DURATION (units of 256 cycles)
    * - 0x204 + 8s
      - STEP_SHIFT[s]
      - RW
@@ -520,10 +526,10 @@ reset schedule:
      - 0x0008_0F03
      - 0x0000_0108
    * - 6
-     - 0x0020_0C1F
+     - 0x0020_4C1F
      - 0x0094_9D08
    * - 7
-     - 0x0000_241F
+     - 0x0000_641F
      - 0x00A5_214A
    * - 8
      - 0x0010_0020

@@ -519,6 +519,19 @@ unit of pair ``p`` adapts for the symbols whose updates are computed in cycle
 set, and the overload hold-off of pair ``p`` is not active, all as held in
 cycle ``c``. A frozen coefficient changes only by an APB load.
 
+In a step with GATE set, the FFE, the DFE and the gain trim of pair ``p`` do
+not adapt for the symbols whose updates are computed in cycle ``c`` when the
+pair's ``A_mse``, as held in cycle ``c``, is at least MSE_GATE. The echo and
+NEXT cancellers of the pair adapt as the step says, and the gate changes
+nothing else (averages, status, timing detector, gain compensation). The gate
+is evaluated per pair in every cycle, so a pair starts to adapt in the cycle
+after its ``A_mse`` falls below MSE_GATE and stops again if it rises to it.
+MSE_GATE = 0 gates every pair in such a step, and in software mode no update
+is gated. The gate keeps a pair whose decisions do not yet follow the partner
+from training its equalizer on them, because an FFE that adapts on decisions
+with a slicer SNR of 6 to 8 dB falls into the state of least output power and
+does not leave it.
+
 Reinitialization and gain steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -718,7 +731,9 @@ and ADAPT_STEP) gives:
 * the gain loop mode: off, on (AGC set), or down only (AGC and AGC_DOWN_ONLY
   set),
 * STATUS_HOLD, which keeps Loc_rcvr_status as it is, except where it is
-  forced NOT_OK.
+  forced NOT_OK,
+* GATE, which holds the FFE, DFE and gain trim of a pair while its MSE is at
+  or above MSE_GATE (see `Control`_). It has no field in ADAPT_CTRL.
 
 In software mode the schedule, its step timer, the far-end flag and STATUS.STEP
 run on as they would without it. STATUS.STEP shows the index of the last step
@@ -1062,14 +1077,14 @@ gain trim.
      - all five units
      - 8, 8, 7, 9, 9
      - track
-     - STATUS_HOLD
+     - STATUS_HOLD, GATE
      - 32
    * - 7
      - follower TRAINING
      - all five units
      - 10, 10, 8, 10, 10
      - track
-     - LAST
+     - LAST, GATE
      -
    * - 8
      - leader TRAINING
@@ -1133,8 +1148,13 @@ loop coasts in steps 3 to 5, because its own echo is not yet cancelled and the
 decisions do not follow the partner there. The follower's
 blind echo steps (4 and 5) are short, because the partner's signal in the
 residual error limits what they can reach. Step 6 then trains every unit from
-the slicer error with the status still held. The interface document
-gives the register words.
+the slicer error with the status still held. The blind steps leave the slicer
+SNR at 6 to 8 dB, so steps 6 and 7 are gated: the echo and NEXT cancellers of
+every pair adapt from the slicer error at once, and the FFE, DFE and gain trim
+of a pair keep the values trained in SILENT until its MSE is below MSE_GATE.
+The cancellers' gradient stays unbiased with a few percent of wrong training
+decisions, because the decision errors do not correlate with the local
+symbols. The interface document gives the register words.
 
 In step 12 the echo and NEXT cancellers keep adapting from the residual while
 the gain trim and DFE acquire, so that they follow the change of the FFE
@@ -1148,3 +1168,11 @@ before the FFE moves. The cancellers' time constant at shift 8 is
 shorter than the gain trim's at shift 8, because the residual error is larger
 than the slicer error during acquisition. The estimates are not scaled with the
 gain trim.
+
+The status registers reset to MSE_OK_TRAINING = MSE_OK_PAM5 = 0x0008_2000
+(about 18 dB) and OK_HOLD = 8,192 cycles, and MSE_GATE to 0x0020_4D5C (about
+12 dB). A pair keeps adapting through the hold after it first qualifies, so at
+0 and 50 m the pairs enter DATA well above 18 dB, where PAM5 would still make
+a few decision errors per thousand symbols. A 100 m pair, which settles near
+20 dB, can still qualify. The follower's first OK in SILENT waits for the same
+hold.

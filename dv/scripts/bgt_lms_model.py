@@ -50,8 +50,8 @@ RESET_SCHEDULE = [
     (0x0008_0E60, 0x0000_0000),
     (0x0008_0F03, 0x0000_00E7),
     (0x0008_0F03, 0x0000_0108),
-    (0x0020_0C1F, 0x0094_9D08),
-    (0x0000_241F, 0x00A5_214A),
+    (0x0020_4C1F, 0x0094_9D08),
+    (0x0000_641F, 0x00A5_214A),
     (0x0010_0020, 0x0000_0000),
     (0x0020_0103, 0x0000_00E7),
     (0x0010_1103, 0x0000_0108),
@@ -718,7 +718,7 @@ RESET_REGISTERS = {
     "agc_high": 320,
     "minwait": 0x0004,
     "maxwait": 0x0400,
-    "ok_hold": 0x0800,
+    "ok_hold": 0x2000,
     "fail_hold": 0x0800,
     "far_end_hold": 0x0400,
     "mse_shift": 10,
@@ -726,12 +726,11 @@ RESET_REGISTERS = {
     "residual_shift": 8,
     "status_pairs": 0xF,
     "timing_pairs": 0xF,
-    "mse_ok": (0x0008_2000, 0x0010_3000),
+    "mse_ok": (0x0008_2000, 0x0008_2000),
     "mse_fail": (0x0010_3000, 0x0033_3000),
     "signal": (0x0080_0000, 0x0080_0000),
     "far_end_level": 0x0019_0000,
-    "mse_gate": 0,
-    "timing_qualify": 0,
+    "mse_gate": 0x0020_4D5C,
     "schedule": RESET_SCHEDULE,
     "sched_start": RESET_SCHED_START,
 }
@@ -793,12 +792,10 @@ def step_tables(schedule):
 class PortBatch:
     """Every pair of a batch of ports, cycle by cycle, with the outside world of the testbench."""
 
-    def __init__(self, points, registers=None, limit_cycles=150000, data_cycles=16384, seed=1,
-                 options=None):
+    def __init__(self, points, registers=None, limit_cycles=150000, data_cycles=16384, seed=1):
         self.points = points
         self.regs = dict(RESET_REGISTERS)
         self.regs.update(registers or {})
-        self.options = dict(options or {})
         self.limit_cycles = limit_cycles
         self.data_cycles = data_cycles
         batch = len(points)
@@ -1122,7 +1119,7 @@ class PortBatch:
     def gated(self, step):
         # FFE, DFE and gain trim of a pair wait while its MSE is at or above MSE_GATE in a gated step
         level = self.regs["mse_gate"] * AVERAGE_LSB
-        return (self.steps["gate"][step].astype(bool)[:, None]) & (level > 0) & (self.mse >= level)
+        return self.steps["gate"][step].astype(bool)[:, None] & (self.mse >= level)
 
     def adapt(self, cycle, lanes, held_off, mask, mu, residual, gated):
         """LMS updates of the cycle, then the gain compensation, which wins over the gain update."""
@@ -1251,10 +1248,8 @@ class PortBatch:
         weight = self.last_a ** 2 + a0 ** 2
         self.last_r = r1
         self.last_a = a1
-        qualify = self.regs["timing_qualify"] * AVERAGE_LSB
-        qualified = pairs * (self.mse_held < qualify) if qualify > 0 else pairs
-        z_sum = 256.0 * np.sum(qualified * z, axis=1)
-        q_sum = np.sum(qualified * taps_before * weight, axis=1)
+        z_sum = 256.0 * np.sum(pairs * z, axis=1)
+        q_sum = np.sum(pairs * taps_before * weight, axis=1)
         symbol_set = np.where(training, 1, 0)
         scale = np.array(regs["timing_scale"], dtype=float)[symbol_set]
         target = np.array(regs["timing_target"], dtype=float)[symbol_set]
@@ -1375,7 +1370,6 @@ class PortBatch:
                                                                    - self.ffe[:, :, FFE_CURSOR - 1])
                 step = self.step
                 gated = self.gated(step)
-                self.mse_held = self.mse.copy()
                 self.adapt(cycle, lanes, held_off, self.steps["mask"][step], self.steps["mu"][step],
                            self.steps["residual"][step].astype(bool), gated)
                 failing, rises = self.sequence(cycle, lanes, held_off, training)
@@ -1438,6 +1432,7 @@ class PortBatch:
                 "errors": errors,
                 "drops": int(self.drops[b]),
                 "final_snr": 10.0 * np.log10(2.0 / self.mse[b]),
+                "final_state": (int(self.dut_state[b]), int(self.step[b]), float(self.freq[b]) * 2.0 ** -24),
                 "data": bool(self.data_entry[b] >= 0),
             })
         return out
@@ -1491,7 +1486,7 @@ def spec_label(spec):
 
 def run_specs(job):
     """One batch of grid points in one process; returns plain records."""
-    specs, args, registers, options, number = job
+    specs, args, registers, number = job
     import bgt_double_model
     channels = {}
     points = []
@@ -1508,7 +1503,7 @@ def run_specs(job):
                                 partner_delay=LEADER_PARTNER_DELAY[spec["length"]] if leader else FOLLOWER_PARTNER_DELAY,
                                 label=spec_label(spec)))
     port = PortBatch(points, registers, limit_cycles=args.limit_cycles, data_cycles=args.data_cycles,
-                     seed=args.seed + number, options=options)
+                     seed=args.seed + number)
 
     def log(text):
         print(f"batch {number}: {text}", flush=True)
@@ -1620,7 +1615,7 @@ def main():
         registers["schedule"] = schedule
 
     specs = study_specs(args)
-    jobs = [(specs[first:first + args.batch], args, registers, {}, number)
+    jobs = [(specs[first:first + args.batch], args, registers, number)
             for number, first in enumerate(range(0, len(specs), args.batch))]
     print(f"bgt_lms_model: {len(specs)} points in {len(jobs)} batches on {args.jobs} processes", flush=True)
     start = time.time()
