@@ -259,6 +259,343 @@ the ``_full_scale`` tests start at 0 m near full scale as
      - leader start-up at 0 m with GAIN_INIT and every gain trim at 1.5, half
        the reset value, OK within 300,000 symbols of training start
 
+Start-up study
+--------------
+
+``bgt_lms_model.py`` also holds a cycle model of the whole port
+(``PortBatch``), which runs a batch of independent start-ups side by side in
+double precision. Every array has the batch as its first axis, so the Python
+cost of a cycle is paid once for the whole batch. Each start-up of the batch
+has its own channel file, role, AFE phase, partner offset, level and stimulus.
+
+The model describes the outside world of the start-up tests. The AFE moves its
+interpolator one code per cycle toward the phase command of three cycles
+before, and applies the gain code of the same age. The ADC rounds to 10 bits
+with rails. The far end is sampled at the partner's time of each sample,
+interpolated between two of the 128 phase tables as the testbench does, with
+the partner's clock at its offset for the follower. The echo and NEXT keep the
+phase of the MMSE design, because the DAC runs on the interpolator clock, and
+the partner's arrival phase is that of the design as in ``startup_setup``. PHY
+control of both ends and the partner's receiver (OK 4,000 cycles after the
+DUT transmits, or the leader tests' silent times of 2,000, 12,000 and 30,000
+cycles) follow ``bgt_tb_phy_control.svh``.
+
+Inside the block the model has the timing loop of the specification with its
+two detector registers, so the update at the end of cycle ``c`` uses
+``D[c - 2]``, the modes with the forced COAST and HOLD, FREQ_LIMIT and the
+command slewed one code per cycle. It has the AFE gain loop with its windows,
+band, rail steps and the gain-trim compensation 9 cycles after each decision,
+the overload hold-off, the schedule with step timers, far-end flag and
+restarts, the three averages, Loc_rcvr_status with its run counters, minwait
+and maxwait. The filters and updates are those of the LMS model above with
+their error delays, applied cycle by cycle. Nothing is rounded.
+
+The model differs from the block in these points:
+
+* A drop of the status in DATA ends the measurement of that start-up, where
+  the testbench takes the port back through IDLE.
+* There is no deskew, no overloaded rule and no coefficient or register
+  access.
+* The stimulus comes from NumPy's generator, so a start-up of the model
+  follows the same statistics as the testbench but not its symbols and noise.
+
+You run the study with ``make -C dv study``. It generates the channels of
+0, 50 and 100 m for channel seeds 1 to 3 (``bgt_channel.py --seed``) and their
+MMSE designs, and runs the model on 3 processes. ``STUDY_ARGS`` selects the
+grid and the registers, for example ``STUDY_ARGS="--levels nominal --phases
+4"``. For every point the study prints the symbols from training start to
+Loc_rcvr_status OK (the follower's second OK), each pair's SNR from ``A_mse``
+at that OK, each pair's SNR over the last 4,096 of 16,384 cycles of DATA and the
+decision errors in the first 16,000 DATA symbols of each pair, taken against
+the partner's symbols at the delay with the fewest errors. A point passes when
+it reaches OK within 300,000 symbols, does not drop in DATA and, at 0 and
+50 m, makes no decision error.
+
+Speed
+~~~~~
+
+On the shared 8-core machine, with a load average near 25, a batch of 72
+start-ups took 2,617 s for 160,793 cycles (16.3 ms per cycle, 0.23 ms per
+start-up and cycle), a batch of 36 took 13.2 to 13.7 ms per cycle and a batch
+of 8 took 4.8 ms per cycle. A grid of 72 start-ups on one process therefore
+needs about 45 minutes, and the full grid of 432 start-ups (both roles, three
+lengths, 8 phases, 3 seeds, two levels and the follower at both offsets) about
+two hours on 3 processes. Only parts of it have been run (below).
+
+Reproduction
+~~~~~~~~~~~~
+
+The model was run with the reset registers on the channels of the top-level
+tests (seed 1) and their settings, against the block's figures of the same
+tests. These runs are not in a make target.
+
+.. list-table:: Model against the block, reset registers
+   :header-rows: 1
+
+   * - Start-up
+     - Block
+     - Model
+   * - leader, 0 m, PHASE 0
+     - OK at 73,108 symbols
+     - OK at 72,546 symbols, 18.5 to 22.8 dB at OK, 3 decision errors on
+       pair 0
+   * - leader, 50 m
+     - OK at 122,466 symbols, pair 0 near 13 dB, 6 decision errors
+     - OK at 128,082 symbols, pair 0 at 16.1 dB, 96 decision errors on pair 0
+   * - leader, 100 m
+     - no OK, pair 0 near 7.2 dB, the others 19 to 21 dB
+     - no OK, pair 0 at 7.2 dB, the others 18.7 to 20.9 dB
+   * - follower, 0 m, +150 ppm
+     - stalls in step 7 (``startup_follower_0m``)
+     - OK at 32,778 symbols with this stimulus. Over 4 phases and 3 seeds,
+       3 start-ups stall with every pair at 8 to 16 dB, one loses its
+       decisions after OK and 2 more make decision errors
+   * - follower, 50 m, -150 ppm
+     - OK at 49,196 symbols, no decision error
+     - OK at 34,016 symbols, pair 0 at 17.2 dB, 29 decision errors on pair 0
+   * - follower, 100 m, +150 ppm
+     - stays in SILENT, pairs 1 and 2 near 12 and 18 dB
+     - no OK, pairs at 12.5 to 27.1 dB at the end of the run
+   * - leader, 0 m near full scale
+     - OK at 74,532 symbols
+     - OK at 70,170 symbols, no decision error
+   * - follower, 0 m near full scale, +150 ppm
+     - OK at 47,332 symbols
+     - no OK with this stimulus
+
+The leader's start-up time, its closed eye at 50 and 100 m and the follower's
+stall after the blind echo steps are reproduced. The follower's stall depends on
+the stimulus in both, so a single run of the model and of the block can
+disagree (0 m nominal and near full scale). The model's follower at 50 m
+reaches OK about 15,000 symbols earlier than the block with pair 0 still
+converging, which is not explained yet.
+
+Results
+~~~~~~~
+
+Every grid below was run with ``make -C dv study`` and the ``STUDY_ARGS``
+given, and its figures are the printout's. The grids use 4 phases (0, 32, 64
+and 96) and channel seeds 1 to 3 at each length, so every pair was seen at
+four arrival phases per seed. A start-up passes as defined above. The lowest
+SNR of a row is that of the worst pair of the passing and the failing
+start-ups that reached OK or DATA.
+
+With the reset registers (``STUDY_ARGS="--levels nominal --ppm 150 --phases 4
+--batch 72 --jobs 1"``) 7 of 72 start-ups pass:
+
+.. list-table:: Reset registers
+   :header-rows: 1
+
+   * - Start-ups
+     - Passing
+     - OK after training start (symbols)
+     - Lowest pair SNR at OK (dB)
+     - Lowest settled pair SNR (dB)
+     - Decision errors in the first 16,000 DATA symbols
+   * - leader, 0 m, nominal
+     - 1 of 12
+     - 69,596 to 201,502
+     - 15.5
+     - 15.8
+     - 571 (at most 338)
+   * - leader, 50 m, nominal
+     - 0 of 12
+     - 115,794 to 157,984
+     - 15.5
+     - 17.1
+     - 582 (at most 516)
+   * - leader, 100 m, nominal
+     - 0 of 12
+     - -
+     - -
+     - -
+     - -
+   * - follower, 0 m, nominal, +150 ppm
+     - 6 of 12
+     - 32,778 to 66,054
+     - 16.6
+     - 14.1
+     - 12507 (at most 12420)
+   * - follower, 50 m, nominal, +150 ppm
+     - 0 of 12
+     - 37,714 to 83,304
+     - 15.7
+     - 13.0
+     - 1555 (at most 1005)
+   * - follower, 100 m, nominal, +150 ppm
+     - 0 of 12
+     - -
+     - -
+     - -
+     - -
+
+Of the 24 followers at 0 and 50 m, 10 never qualify again after the blind
+echo steps, most with every pair below 16 dB, and 8 of the other 14 enter DATA
+with a pair at 15.7 to 18 dB and make decision errors on it. The leader holds a
+pair near 6 to 7 dB, the closed-eye fault of ``startup_leader_100m``, in 4 of
+12 start-ups at 0 m, 10 of 12 at 50 m and every start-up at 100 m.
+
+With the gate of steps 6 and 7, MSE_OK_TRAINING and MSE_OK_PAM5 at
+0x0005_1EB8 (20 dB) and OK_HOLD at 8,192 cycles (``STUDY_ARGS="--levels
+nominal --ppm 150 --phases 4 --batch 36 --jobs 2 --register mse_gate=0x204D5C
+--register mse_ok=0x51EB8,0x51EB8 --register ok_hold=0x2000 --step
+6:0x00204C1F:0x00949D08 --step 7:0x0000641F:0x00A5214A"``) 31 of the same 72
+start-ups pass and no start-up that reached DATA made a decision error:
+
+.. list-table:: Gate, 20 dB thresholds and the longer hold
+   :header-rows: 1
+
+   * - Start-ups
+     - Passing
+     - OK after training start (symbols)
+     - Lowest pair SNR at OK (dB)
+     - Lowest settled pair SNR (dB)
+     - Decision errors in the first 16,000 DATA symbols
+   * - leader, 0 m, nominal
+     - 7 of 12
+     - 87,772 to 123,470
+     - 23.9
+     - 28.1
+     - 0 (at most 0)
+   * - leader, 50 m, nominal
+     - 2 of 12
+     - 176,402 to 261,720
+     - 20.8
+     - 22.1
+     - 0 (at most 0)
+   * - leader, 100 m, nominal
+     - 0 of 12
+     - -
+     - -
+     - -
+     - -
+   * - follower, 0 m, nominal, +150 ppm
+     - 11 of 12
+     - 45,066 to 63,846
+     - 27.1
+     - 29.6
+     - 0 (at most 0)
+   * - follower, 50 m, nominal, +150 ppm
+     - 11 of 12
+     - 45,066 to 104,702
+     - 24.2
+     - 26.0
+     - 0 (at most 0)
+   * - follower, 100 m, nominal, +150 ppm
+     - 0 of 12
+     - -
+     - -
+     - -
+     - -
+
+The two failing followers at 0 and 50 m stalled in TRAINING with every pair
+below 10 dB. Run again with another stimulus seed they passed (45,066 and
+65,704 symbols, no decision error), so the gate leaves a stimulus-dependent
+stall. The leader's pairs at 100 m that do converge end at 17 to 22 dB, mostly
+below a 20 dB threshold.
+
+With the thresholds at 0x0008_2000 (18 dB) instead, the gate and the same hold
+(``--points`` lists of the follower at 100 m and at -150 ppm, the leader at 0
+and 50 m, and both roles at 0 m near full scale, phases 0 and 64 or 32, seeds
+1 to 3, ``--register mse_gate=0x204D5C --register mse_ok=0x82000,0x82000
+--register ok_hold=0x2000`` and the two ``--step`` words above) 24 of 36
+start-ups pass:
+
+.. list-table:: Gate, 18 dB thresholds and the longer hold
+   :header-rows: 1
+
+   * - Start-ups
+     - Passing
+     - OK after training start (symbols)
+     - Lowest pair SNR at OK (dB)
+     - Lowest settled pair SNR (dB)
+     - Decision errors in the first 16,000 DATA symbols
+   * - follower, 100 m, nominal, +150 ppm
+     - 0 of 6
+     - -
+     - -
+     - -
+     - -
+   * - follower, 0 m, nominal, -150 ppm
+     - 2 of 3
+     - 45,066 to 45,066
+     - 31.0
+     - 33.6
+     - 0 (at most 0)
+   * - follower, 50 m, nominal, -150 ppm
+     - 1 of 3
+     - 60,896 to 60,896
+     - 24.2
+     - 27.0
+     - 0 (at most 0)
+   * - leader, 0 m, nominal
+     - 4 of 6
+     - 88,660 to 104,846
+     - 23.2
+     - 30.6
+     - 0 (at most 0)
+   * - leader, 50 m, nominal
+     - 2 of 6
+     - 168,670 to 217,532
+     - 19.4
+     - 20.3
+     - 0 (at most 0)
+   * - leader, 0 m, full
+     - 4 of 6
+     - 87,934 to 95,208
+     - 25.8
+     - 34.3
+     - 0 (at most 0)
+   * - follower, 0 m, full, +150 ppm
+     - 5 of 6
+     - 45,066 to 89,882
+     - 19.1
+     - 19.6
+     - 3 (at most 3)
+
+Three of the six followers at -150 ppm stalled in step 7 with every pair
+below 12 dB and the timing loop's frequency at -FREQ_LIMIT. One follower near
+full scale entered DATA with a pair at 19.1 dB and made 3 decision errors on
+it. The followers at 100 m stay in SILENT with their worst pair at 7.4 to
+15.2 dB, and in 3 of the 6 the loop's frequency is -0.002 to 0.004 code per
+cycle instead of the partner's 0.038. Every other failure is a leader with a
+pair near 6 dB.
+
+The full grid of 432 start-ups has not been run with any register set, nor
+the follower at -150 ppm and both levels at 50 and 100 m with more than the
+points listed.
+
+Mechanisms
+~~~~~~~~~~
+
+The reset values of the specification take the gate of steps 6 and 7
+(MSE_GATE about 12 dB), the 18 dB thresholds and the hold of 8,192 cycles. The
+gate removes the follower's stall in most start-ups at 0 and 50 m, and the
+longer hold removes the decision errors after an early OK. A stall that
+depends on the stimulus remains (2 of 24 followers at +150 ppm and 3 of 6 at
+-150 ppm above, every pair below 12 dB in step 7). The 18 dB
+thresholds are kept instead of 20 dB because a 100 m pair that converges
+settles near 20 dB and could not qualify above it.
+
+These candidates were not taken:
+
+* A per-pair trial of FFE start values (the main tap alone and half-UI
+  interpolators either side) was run in the fixed-phase LMS model at the start
+  of the leader's step 12. With the FFE held, every preset ends a window of
+  2,048 or 4,096 cycles near 6.3 dB at 100 m, so no window short enough for a
+  start-up ranks them, and no single start freed every stuck pair.
+* A gain trim driven by the output power in the leader's steps 12 and 13, and
+  a constant-modulus error for the FFE and gain trim in step 12, left the
+  stuck pairs at 6.8 to 7.4 dB in the same model.
+* Taking a pair out of the timing detector while the gate holds it was run in
+  the cycle model with the 18 dB thresholds. The loop then kept the partner's
+  frequency, but 0 of the 6 followers at -150 ppm of the table above passed
+  (3 with the gate alone) and 3 of 6 other followers, with pairs held below the
+  gate at 5.7 to 13.5 dB in step 7.
+
+No candidate was found for the closed eye of the leader and of the follower
+at 100 m, so those start-ups still fail.
+
 Register, reset and rule tests
 ------------------------------
 
