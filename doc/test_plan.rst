@@ -1099,11 +1099,9 @@ An earlier eqy run at ``bgt_seq`` (19,080 partitions) did not finish, and the
 row had been waived until then.
 
 Row 29 left the table when the gain-step compensation was rewritten, because
-its line is gone. Row 31 takes its place on the new compensation. It clears
-the LSB of every result that is not a tie. Run alone with ``make mutants
-MUTANT_IDS=31`` against ``reg_map``, it survived. ``startup_half_gain``, run on
-the same shared binary with the row selected, stops on the FFE checker's
-gain-trim assertion after 36 s and passes with no row selected.
+its line is gone. Row 31 was added by a later draw of one datapath row
+(``bgt_mutants.py draw --count 1 --seed 2``). It turns the arithmetic shift in
+the timing loop's step rounding into a logical one.
 
 Row 10 makes the follower's timing loop coast when it is held and not when it
 acquires, in a hold-off. ``overload_coast`` was written for it and catches it
