@@ -9,7 +9,10 @@ specified, their documents were reviewed the same way (cases 19 to 30), and
 the double-precision model of the architecture and the first start-up runs
 found cases 31 to 34. The changes to the timing detector, to the forced coast
 of the timing loop and to the leader's schedule were reviewed the same way
-(cases 35 to 42). The table keeps each failing case, its severity, the fix now in the
+(cases 35 to 42). The two detector registers, the MSE gate of the follower's
+equalizer in steps 6 and 7 and the raised status thresholds were reviewed the
+same way from their text (cases 43 to 47). The fixes of those five cases are
+proposed text that is not yet in the specification. The table keeps each failing case, its severity, the fix now in the
 specification, and the test or run that covers it. The tests are described in the
 test plan (``doc/test_plan.rst``). A test listed in
 ``dv/tests/known_failures.txt`` is called a listed known failure here, and it
@@ -389,3 +392,101 @@ covers no case.
        with the leader schedule (``bgt_double_model.py --lms leader``, which no
        make target runs) reached OK at 76,800 symbols at 0 m and 123,904 at
        50 m.
+   * - 43
+     - A follower stalls in step 7 with every pair below 12 dB, as the start-up
+       study records at -150 ppm, and maxwait expires after 262,144 cycles. The
+       expiry reinitializes the FFE, DFE and gain trim, so steps 6 and 7 gate
+       the FFE at its main tap alone and the DFE at 0, not the values trained
+       in SILENT that the schedule text relies on. A partner that shapes as the
+       reset SHAPER does (taps 96 and 32) leaves a first postcursor of a third
+       of the cursor before any cable loss, which alone holds the slicer SNR at
+       or below ``10 * log10(1 + 9)`` = 10 dB at the best gain trim. No pair
+       can then pass MSE_GATE (about 12 dB), every later expiry repeats the
+       same start, and the follower recovers only when PHY control takes the
+       port through IDLE. A RETRAIN write in the follower's TRAINING ends the
+       same way.
+     - high
+     - Proposed. In Timers, replace "In TRAINING every unfrozen coefficient is
+       reinitialized as well, whatever CTRL.WARM_RESTART says, because the
+       filters that failed to train are then better started afresh." by "In
+       TRAINING every unfrozen coefficient is reinitialized as well, whatever
+       CTRL.WARM_RESTART says, except that the follower keeps its FFE, DFE and
+       gain trim. Its TRAINING steps gate these units by MSE_GATE, and from
+       their initial values no pair reaches the gate." In Restarts, replace
+       "every unfrozen unit is reinitialized," by "every unfrozen unit is
+       reinitialized, except the FFE, DFE and gain trim in the follower's
+       TRAINING,".
+     - Not covered. The RTL has no gate yet, and ``maxwait`` and
+       ``freeze_restarts`` check the reinitialization, not a later
+       qualification.
+   * - 44
+     - A rail sample of a timing pair on the port in cycle ``s`` holds the
+       pair off in cycles ``s + 7`` to ``s + 21``, and the loop coasts in those
+       cycles. The detector sums of the same cycles carry the clipped symbols,
+       but the update at the end of cycle ``c`` uses ``D[c - 2]``, so
+       ``D[s + 20]`` and ``D[s + 21]`` reach the ACQUIRE or TRACK updates at
+       the end of cycles ``s + 22`` and ``s + 23``, after the hold-off has
+       ended. The coasts in ``s + 7`` and ``s + 8`` discard clean values
+       instead.
+     - medium
+     - Proposed. In Schedule, replace "to COAST when the mode is ACQUIRE or
+       TRACK and the overload hold-off of any pair in TIMING_PAIRS is active"
+       by "to COAST when the mode is ACQUIRE or TRACK and the overload hold-off
+       of any pair in TIMING_PAIRS was active in cycle ``c - 2`` (both as held
+       in ``c - 2``), because the update at the end of cycle ``c`` uses
+       ``D[c - 2]``". In Overload hold-off, replace "and the timing loop
+       coasts if the pair is in TIMING_PAIRS" by "and the timing updates at
+       the end of cycles ``c + 9`` to ``c + 23``, which use the detector sums
+       of these cycles, coast if the pair is in TIMING_PAIRS".
+     - Not covered. ``overload_coast`` checks that the loop coasts during a
+       burst, not the two updates after the hold-off.
+   * - 45
+     - In step 6 one pair reaches 11 dB while the other three stay at 6 to
+       8 dB. No pair passes MSE_GATE, so by the gate's own reason none of the
+       decisions follow the partner yet, but the 11 dB pair is not failing
+       (MSE_FAIL_TRAINING is about 10 dB). TRACK is therefore not forced to
+       COAST, and the loop steers from the decisions of all four pairs. The
+       start-up study shows the outcome: 3 of 6 followers at -150 ppm stalled
+       in step 7 with every pair below 12 dB and the frequency at
+       -FREQ_LIMIT, which only an ACQUIRE or TRACK update can reach.
+     - medium
+     - Proposed, and not yet run in the start-up study. In Schedule, replace
+       "and every such pair is failing in cycle ``c``" by "and every such pair
+       is failing in cycle ``c`` or, in a step with GATE set and outside
+       software mode, has ``A_mse`` at or above MSE_GATE in cycle ``c``".
+     - Not covered. The study's stalls show the windup, and no run has the
+       proposed rule.
+   * - 46
+     - A leader at 100 m whose pairs converge (the start-up study has them at
+       17 to 22 dB) keeps one pair at 17 dB. That pair is never good below
+       MSE_OK_TRAINING (about 18 dB) and never failing above MSE_FAIL_TRAINING
+       (about 10 dB), so the status stays NOT_OK until maxwait expires after
+       262,144 cycles (524,288 symbols), past the 300,000-symbol target, and
+       the expiry trains again from the initial values. The previous 15 dB
+       threshold qualified the same pair, and the text's "settles near 20 dB"
+       does not hold for it.
+     - medium
+     - None yet, because every 100 m start-up fails first on a pair near
+       6 dB (case 33), so no passing 100 m point can set the threshold.
+       Replace "A 100 m pair, which settles near 20 dB, can still qualify." by
+       "Note that a 100 m pair that converges settles at 17 to 22 dB in the
+       start-up study. A pair that settles below MSE_OK_TRAINING is neither
+       good nor failing, so the port waits for a maxwait expiry, which comes
+       after the start-up target."
+     - Not covered. ``startup_leader_100m`` is a listed known failure on
+       pair 0.
+   * - 47
+     - The text says that the pairs at 0 and 50 m enter DATA well above 18 dB
+       because they adapt through the hold. In the start-up study's 18 dB
+       points a follower at 0 m near full scale (+150 ppm) entered DATA with a
+       pair at 19.1 dB and made 3 decision errors on it, which fails the
+       study's own pass rule at 0 m.
+     - low
+     - Replace "so at 0 and 50 m the pairs enter DATA well above 18 dB, where
+       PAM5 would still make a few decision errors per thousand symbols." by
+       "so at 0 and 50 m most pairs enter DATA well above 18 dB, where PAM5
+       would still make a few decision errors per thousand symbols. Note that
+       a pair can still enter DATA near 19 dB and make PAM5 decision errors,
+       as 1 of 6 followers at 0 m near full scale did in the start-up study."
+     - The start-up study's 18 dB points (``make -C dv study``), which
+       ``make test`` does not run.
