@@ -11,8 +11,8 @@ found cases 31 to 34. The changes to the timing detector, to the forced coast
 of the timing loop and to the leader's schedule were reviewed the same way
 (cases 35 to 42). The two detector registers, the MSE gate of the follower's
 equalizer in steps 6 and 7 and the raised status thresholds were reviewed the
-same way from their text (cases 43 to 47). The fixes of those five cases are
-proposed text that is not yet in the specification. The table keeps each failing case, its severity, the fix now in the
+same way from their text (cases 43 to 47). The fixes of cases 43, 44, 46 and
+47 are in the specification, and case 45 is open. The table keeps each failing case, its severity, the fix now in the
 specification, and the test or run that covers it. The tests are described in the
 test plan (``doc/test_plan.rst``). A test listed in
 ``dv/tests/known_failures.txt`` is called a listed known failure here, and it
@@ -406,7 +406,7 @@ covers no case.
        port through IDLE. A RETRAIN write in the follower's TRAINING ends the
        same way.
      - high
-     - Proposed. In Timers, replace "In TRAINING every unfrozen coefficient is
+     - Taken into the specification. In Timers, replace "In TRAINING every unfrozen coefficient is
        reinitialized as well, whatever CTRL.WARM_RESTART says, because the
        filters that failed to train are then better started afresh." by "In
        TRAINING every unfrozen coefficient is reinitialized as well, whatever
@@ -429,7 +429,7 @@ covers no case.
        ended. The coasts in ``s + 7`` and ``s + 8`` discard clean values
        instead.
      - medium
-     - Proposed. In Schedule, replace "to COAST when the mode is ACQUIRE or
+     - Taken into the specification. In Schedule, replace "to COAST when the mode is ACQUIRE or
        TRACK and the overload hold-off of any pair in TIMING_PAIRS is active"
        by "to COAST when the mode is ACQUIRE or TRACK and the overload hold-off
        of any pair in TIMING_PAIRS was active in cycle ``c - 2`` (both as held
@@ -450,7 +450,8 @@ covers no case.
        in step 7 with every pair below 12 dB and the frequency at
        -FREQ_LIMIT, which only an ACQUIRE or TRACK update can reach.
      - medium
-     - Proposed, and not yet run in the start-up study. In Schedule, replace
+     - Open. The rule below was proposed but not taken, because it has not
+       been run in the start-up study. In Schedule, replace
        "and every such pair is failing in cycle ``c``" by "and every such pair
        is failing in cycle ``c`` or, in a step with GATE set and outside
        software mode, has ``A_mse`` at or above MSE_GATE in cycle ``c``".
@@ -467,8 +468,8 @@ covers no case.
        does not hold for it.
      - medium
      - None yet, because every 100 m start-up fails first on a pair near
-       6 dB (case 33), so no passing 100 m point can set the threshold.
-       Replace "A 100 m pair, which settles near 20 dB, can still qualify." by
+       6 dB (case 33), so no passing 100 m point can set the threshold. The
+       specification states the limit: it replaces "A 100 m pair, which settles near 20 dB, can still qualify." by
        "Note that a 100 m pair that converges settles at 17 to 22 dB in the
        start-up study. A pair that settles below MSE_OK_TRAINING is neither
        good nor failing, so the port waits for a maxwait expiry, which comes
@@ -482,7 +483,7 @@ covers no case.
        pair at 19.1 dB and made 3 decision errors on it, which fails the
        study's own pass rule at 0 m.
      - low
-     - Replace "so at 0 and 50 m the pairs enter DATA well above 18 dB, where
+     - Taken into the specification. Replace "so at 0 and 50 m the pairs enter DATA well above 18 dB, where
        PAM5 would still make a few decision errors per thousand symbols." by
        "so at 0 and 50 m most pairs enter DATA well above 18 dB, where PAM5
        would still make a few decision errors per thousand symbols. Note that

@@ -720,7 +720,8 @@ and ADAPT_STEP) gives:
   ``c`` (see `Control`_), and RESIDUAL, the echo and NEXT error source,
 * the timing mode of cycle ``c``, forced to HOLD for the leader, to COAST
   when the mode is ACQUIRE or TRACK and the overload hold-off of any pair in
-  TIMING_PAIRS is active, and to COAST when the mode is TRACK, the phase is
+  TIMING_PAIRS was active in cycle ``c - 2`` (both as held in ``c - 2``),
+  because the update at the end of cycle ``c`` uses ``D[c - 2]``, and to COAST when the mode is TRACK, the phase is
   SILENT, TRAINING or DATA, at least one pair is in both TIMING_PAIRS and
   STATUS_PAIRS, and every such pair is failing in cycle ``c`` (see
   `Loc_rcvr_status`_), so that the loop keeps its frequency while the
@@ -773,8 +774,9 @@ in cycle ``c`` makes the hold-off of pair ``p`` active in cycles ``c + 7`` to
 sample reaches through the FFE (the FFE output of symbols ``2c - 4`` to
 ``2c + 12``) or through the decisions that follow from it in the DFE span. A new
 rail sample extends the hold-off. While it is active, no coefficient or gain
-trim of the pair is updated, the pair's averages hold, and the timing loop
-coasts if the pair is in TIMING_PAIRS. The AFE gain loop is not held off. Each
+trim of the pair is updated, the pair's averages hold, and the timing updates
+at the end of cycles ``c + 9`` to ``c + 23``, which use the detector sums of
+these cycles, coast if the pair is in TIMING_PAIRS. The AFE gain loop is not held off. Each
 cycle in which a pair's hold-off becomes active (active and not active in the
 previous cycle) counts one overload in CNT_OVERLOAD of the pair.
 
@@ -856,7 +858,9 @@ counts in CNT_MAXWAIT, sets STICKY.MAXWAIT and restarts the schedule of the
 current phase at its first step. In SILENT the coefficients are kept. In
 TRAINING every unfrozen coefficient is reinitialized as well, whatever
 CTRL.WARM_RESTART says, because the filters that failed to train are then
-better started afresh. Training therefore retries at maxwait intervals and never
+better started afresh, except that the follower keeps its FFE, DFE and gain
+trim. Its TRAINING steps gate these units by MSE_GATE, and from their initial
+values no pair reaches the gate. Training therefore retries at maxwait intervals and never
 stops, and a replug in DATA counts no expiry. Note that a maxwait restart in
 TRAINING keeps ``PHI`` and ``I``, and no step of the follower's TRAINING
 schedule acquires. A follower whose timing has lost the partner on every pair
@@ -871,7 +875,8 @@ the previous cycle) restarts the block: the timing loop and the gain code take
 their initial values and every unfrozen unit is reinitialized, unless
 CTRL.WARM_RESTART is set, in which case the coefficients, the gain code and the
 timing loop are kept. A write of 1 to RETRAIN restarts training in any phase:
-every unfrozen unit is reinitialized, the status is forced NOT_OK, the minwait
+every unfrozen unit is reinitialized, except the FFE, DFE and gain trim in the
+follower's TRAINING, the status is forced NOT_OK, the minwait
 timer and the averages restart, and the schedule of the current phase restarts at
 its first step. The timing loop and the gain code are kept, because the
 follower's TRAINING steps do not acquire timing again. In DATA the status drop
@@ -1174,7 +1179,11 @@ gain trim.
 The status registers reset to MSE_OK_TRAINING = MSE_OK_PAM5 = 0x0008_2000
 (about 18 dB) and OK_HOLD = 8,192 cycles, and MSE_GATE to 0x0020_4D5C (about
 12 dB). A pair keeps adapting through the hold after it first qualifies, so at
-0 and 50 m the pairs enter DATA well above 18 dB, where PAM5 would still make
-a few decision errors per thousand symbols. A 100 m pair, which settles near
-20 dB, can still qualify. The follower's first OK in SILENT waits for the same
+0 and 50 m most pairs enter DATA well above 18 dB, where PAM5 would still make
+a few decision errors per thousand symbols. Note that a pair can still enter
+DATA near 19 dB and make PAM5 decision errors, as 1 of 6 followers at 0 m near
+full scale did in the start-up study. Note also that a 100 m pair that
+converges settles at 17 to 22 dB in the start-up study. A pair that settles
+below MSE_OK_TRAINING is neither good nor failing, so the port waits for a
+maxwait expiry, which comes after the start-up target. The follower's first OK in SILENT waits for the same
 hold.
