@@ -399,6 +399,7 @@ module bgt_model_smoke;
     schedule_cases();
     status_cases();
     maxwait_cases();
+    restart_units_cases();
     timing_cases();
     first_tap_cases();
     freq_limit_cases();

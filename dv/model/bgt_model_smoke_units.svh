@@ -253,6 +253,69 @@ task automatic maxwait_cases();
                model, phases, events, 860, ADDR_CNT_MAXWAIT)));
 endtask
 
+// Nonzero taps of every unit of pair 2, loaded in cycle 10
+function automatic void load_every_unit(bgt_ref_model model);
+  model.load_coef(10, COEF_UNIT_ECHO, 2, 0, 3, 5000);
+  model.load_coef(10, COEF_UNIT_NEXT, 2, 1, 4, 6000);
+  model.load_coef(10, COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1, 640);
+  model.load_coef(10, COEF_UNIT_DFE, 2, 0, 7, 2000);
+  model.load_coef(10, COEF_UNIT_GAIN, 2, 0, 0, 65536);
+endfunction
+
+// Units of pair 2 that still hold their loaded tap, one bit per adapt_unit_e
+function automatic int loaded_units(bgt_ref_model model);
+  return int'(model.coef_value(COEF_UNIT_ECHO, 2, 0, 3) == 5000) << ADAPT_ECHO |
+      int'(model.coef_value(COEF_UNIT_NEXT, 2, 1, 4) == 6000) << ADAPT_NEXT |
+      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 640) << ADAPT_FFE |
+      int'(model.coef_value(COEF_UNIT_DFE, 2, 0, 7) == 2000) << ADAPT_DFE |
+      int'(model.coef_value(COEF_UNIT_GAIN, 2, 0, 0) == 65536) << ADAPT_GAIN;
+endfunction
+
+// Units of pair 2 back at their initial values
+function automatic int initial_units(bgt_ref_model model);
+  return int'(model.coef_value(COEF_UNIT_ECHO, 2, 0, 3) == 0) << ADAPT_ECHO |
+      int'(model.coef_value(COEF_UNIT_NEXT, 2, 1, 4) == 0) << ADAPT_NEXT |
+      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 0) << ADAPT_FFE |
+      int'(model.coef_value(COEF_UNIT_DFE, 2, 0, 7) == 0) << ADAPT_DFE |
+      int'(model.coef_value(COEF_UNIT_GAIN, 2, 0, 0) == 196608) << ADAPT_GAIN;
+endfunction
+
+// Restart by a maxwait expiry or a RETRAIN write, with nothing adapting
+task automatic restart_units_case(string what, phase_e phase, bit role, bit expiry, int kept);
+  bgt_ref_model model = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  int restart_cycle = expiry ? 260 : 21;
+
+  model.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0000);
+  if (expiry) model.set_register(0, ADDR_TIMERS, 'h0001_0000);
+  else model.write_register(20, ADDR_RETRAIN, 1);
+  load_every_unit(model);
+  phases = '{phase_from(0, PHASE_IDLE, role), phase_from(2, phase, role)};
+  events = '{};
+
+  drive(model, phases, events, restart_cycle - 1);
+  expect_value({what, ", units loaded before"}, 'h1F, loaded_units(model));
+  drive(model, phases, events, restart_cycle);
+  expect_value({what, ", units kept"}, kept, loaded_units(model));
+  expect_value({what, ", units reinitialized"}, 'h1F & ~kept, initial_units(model));
+  expect_value({what, ", CNT_MAXWAIT"}, int'(expiry), int'(read_at(
+               model, phases, events, restart_cycle + 2, ADDR_CNT_MAXWAIT)));
+endtask
+
+// The follower keeps its FFE, DFE and gain trim over TRAINING restarts
+task automatic restart_units_cases();
+  int equalizer = 1 << ADAPT_FFE | 1 << ADAPT_DFE | 1 << ADAPT_GAIN;
+
+  $display("smoke: restart unit cases");
+  restart_units_case("follower expiry in TRAINING", PHASE_TRAINING, 0, 1, equalizer);
+  restart_units_case("leader expiry in TRAINING", PHASE_TRAINING, 1, 1, 0);
+  restart_units_case("follower RETRAIN in TRAINING", PHASE_TRAINING, 0, 0, equalizer);
+  restart_units_case("leader RETRAIN in TRAINING", PHASE_TRAINING, 1, 0, 0);
+  restart_units_case("follower RETRAIN in SILENT", PHASE_SILENT, 0, 0, 0);
+  restart_units_case("follower RETRAIN in DATA", PHASE_DATA, 0, 0, 0);
+endtask
+
 // Timing loop under software control, leader hold, slips and the frequency clamp
 task automatic timing_cases();
   bgt_ref_model acquire = new();

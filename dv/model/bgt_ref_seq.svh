@@ -7,6 +7,8 @@ class bgt_ref_seq;
   localparam int TIMER_LIMIT = 1 << 24;
   localparam int MAXWAIT_LIMIT = (1 << 24) - 1;
   localparam longint AVERAGE_TOP = (longint'(1) << AVERAGE_W) - 1;
+  localparam int EQUALIZER_UNITS = (1 << int'(ADAPT_FFE)) | (1 << int'(ADAPT_DFE)) |
+      (1 << int'(ADAPT_GAIN));
 
   // Schedule
   int          step_index;
@@ -301,6 +303,13 @@ class bgt_ref_seq;
     reinit_units = 0;
     if (loop_reinit || retrain || (expiry && phase_now == int'(PHASE_TRAINING))) begin
       reinit_units = ((1 << ADAPT_UNITS) - 1) & ~freeze;
+    end
+
+    // Keep the follower's equalizer over TRAINING restarts
+    // Its TRAINING steps gate the FFE, DFE and gain trim by MSE_GATE, which no pair reaches from the
+    // initial values, so a reinitialized equalizer would never train again.
+    if (role == int'(ROLE_FOLLOWER) && phase_now == int'(PHASE_TRAINING)) begin
+      reinit_units &= ~EQUALIZER_UNITS;
     end
   endfunction
 
