@@ -405,6 +405,7 @@ module bgt_model_smoke;
     freq_limit_cases();
     tap_term_cases();
     coast_rounding_cases();
+    overload_coast_cases();
     pipeline_cases();
     failing_coast_cases();
     agc_cases();

@@ -634,6 +634,70 @@ task automatic coast_rounding_cases();
                falling, phases, events, 5, ADDR_TIMING_FREQ)));
 endtask
 
+// Software ACQUIRE with SCALE 0, so that D = 1000 whatever the rail samples do to the detector
+function automatic void load_overload_coast(bgt_ref_model model, int timing_pairs);
+  model.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  model.set_register(0, ADDR_TIMING_SCALE, 0);
+  model.set_register(0, ADDR_TIMING_TARGET, 'h0000_FC18);
+  model.set_register(0, ADDR_AVERAGE, (timing_pairs << 20) | 'h000F_088A);
+endfunction
+
+// Hold-off coasts reach the updates that use D of the held-off cycles
+task automatic overload_coast_cases();
+  bgt_ref_model burst = new();
+  bgt_ref_model cut = new();
+  bgt_ref_model added = new();
+  bgt_ref_model outside = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: overload coast cases");
+  phases = '{phase_from(0, PHASE_IDLE)};
+  events = '{port_event(20, 1, 0, 511)};
+
+  // Rail sample of pair 1 in cycle 20: hold-off in cycles 27 to 41, COAST in cycles 29 to 43
+  load_overload_coast(burst, 'h2);
+  expect_value("HOLDOFF read in cycle 27", 2, int'(read_at(burst, phases, events, 27, ADDR_STATUS
+               ) >> 12) & 'hF);
+  expect_value("ACQUIRE step in the first held-off cycle", 8000, freq_step(burst, phases, events, 27
+               ));
+  expect_value("ACQUIRE step in the second held-off cycle", 8000, freq_step(
+               burst, phases, events, 28));
+  expect_value("TIMING_FREQ step two cycles into the hold-off", 0, freq_step(
+               burst, phases, events, 29));
+  expect_value("HOLDOFF read in cycle 42", 0, int'(read_at(burst, phases, events, 42, ADDR_STATUS
+               ) >> 12) & 'hF);
+  expect_value("TIMING_FREQ step in the first cycle after the hold-off", 0, freq_step(
+               burst, phases, events, 42));
+  expect_value("TIMING_FREQ step in the second cycle after the hold-off", 0, freq_step(
+               burst, phases, events, 43));
+  expect_value("ACQUIRE step three cycles after the hold-off", 8000, freq_step(
+               burst, phases, events, 44));
+
+  // Pair 1 leaves TIMING_PAIRS from cycle 36: the last COAST is in cycle 37
+  load_overload_coast(cut, 'h2);
+  cut.set_register(36, ADDR_AVERAGE, 'h000F_088A);
+  expect_value("TIMING_FREQ step with the mask of cycle 35", 0, freq_step(cut, phases, events, 37));
+  expect_value("ACQUIRE step with the mask of cycle 36", 8000, freq_step(cut, phases, events, 38));
+
+  // Pair 1 joins TIMING_PAIRS from cycle 33: the first COAST is in cycle 35
+  load_overload_coast(added, 0);
+  added.set_register(33, ADDR_AVERAGE, ('h2 << 20) | 'h000F_088A);
+  expect_value("ACQUIRE step with the mask of cycle 32", 8000, freq_step(added, phases, events, 34
+               ));
+  expect_value("TIMING_FREQ step with the mask of cycle 33", 0, freq_step(added, phases, events, 35
+               ));
+  expect_value("TIMING_FREQ step with the mask of cycle 41", 0, freq_step(added, phases, events, 43
+               ));
+  expect_value("ACQUIRE step after the mask of cycle 41", 8000, freq_step(added, phases, events, 44
+               ));
+
+  // Pair 1 outside TIMING_PAIRS never coasts
+  load_overload_coast(outside, 'hD);
+  expect_value("ACQUIRE step with the held-off pair outside the mask", 8000, freq_step(
+               outside, phases, events, 35));
+endtask
+
 // Detector registers: D formed with the settings of its own cycle and used one cycle later
 task automatic pipeline_cases();
   bgt_ref_model settings = new();

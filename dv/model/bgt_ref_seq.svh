@@ -29,6 +29,8 @@ class bgt_ref_seq;
   bit          rail            [NUM_PAIRS] [RAIL_RING];
   bit          holdoff_previous[NUM_PAIRS];
   int          holdoff_run     [NUM_PAIRS];
+  bit          coast_pending;
+  bit          coast_due;
 
   // Averages
   longint      average_mse     [NUM_PAIRS];
@@ -75,6 +77,8 @@ class bgt_ref_seq;
     loop_reinit = 0;
     maxwait_event = 0;
     retrain_event = 0;
+    coast_pending = 0;
+    coast_due = 0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       fail_run[pair] = 0;
       foreach (rail[pair][index]) rail[pair][index] = 0;
@@ -140,7 +144,8 @@ class bgt_ref_seq;
     longint mse_fail = longint'(regs.word(training ? ADDR_MSE_FAIL_TRAINING : ADDR_MSE_FAIL_PAM5));
     longint signal_min = longint'(regs.word(training ? ADDR_SIGNAL_TRAINING : ADDR_SIGNAL_PAM5));
     int mode;
-    bit coast = 0;
+    bit coast = coast_due;
+    bit coast_now = 0;
     bit counted_timing_pair = 0;
     bit counted_all_failing = 1;
     bit good_all = 1;
@@ -162,8 +167,14 @@ class bgt_ref_seq;
       for (int lane = 0; lane < LANES; lane++) begin
         if (adc[pair][lane] == -512 || adc[pair][lane] == 511) rail[pair][cycle%RAIL_RING] = 1;
       end
-      if (holdoff[pair] && timing_pairs[pair]) coast = 1;
+      if (holdoff[pair] && timing_pairs[pair]) coast_now = 1;
     end
+
+    // Delay the hold-off coast by two cycles
+    // The update at the end of cycle c uses D[c - 2], so the coast follows the hold-off and
+    // TIMING_PAIRS of that cycle.
+    coast_due = coast_pending;
+    coast_pending = coast_now;
 
     // Failing pairs of this cycle
     // TRACK is forced to COAST only while every pair in both masks fails. One failing pair must
