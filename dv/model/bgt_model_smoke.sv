@@ -407,6 +407,8 @@ module bgt_model_smoke;
     failing_coast_cases();
     agc_cases();
     far_end_cases();
+    gate_cases();
+    gate_register_cases();
     scoreboard_cases();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -320,7 +320,7 @@ function automatic void make_script(ref scripted_transfer_t script[$]);
   script.push_back(item);
   item.setup = 136;
   item.address = 'h238;
-  item.data = 'h0000_241F;
+  item.data = 'h0000_641F;
   script.push_back(item);
   item.setup = 138;
   item.address = 'h03C;

@@ -788,3 +788,217 @@ task automatic far_end_cases();
   expect_value("STATUS read in cycle 9", 'h2000_01B6, int'(read_at(
                model, phases, events, 9, ADDR_STATUS)));
 endtask
+
+// Coefficients and A_mse of every pair held in one cycle of a gate run
+typedef struct {
+  longint mse[NUM_PAIRS];
+  longint signature[NUM_PAIRS][ADAPT_UNITS];
+  int     moved[NUM_PAIRS];
+} gate_sample_t;
+
+localparam longint GATE_RESET = 'h0020_4D5C;
+localparam int EQUALIZER_MASK = (1 << ADAPT_FFE) | (1 << ADAPT_DFE) | (1 << ADAPT_GAIN);
+localparam int GATE_CYCLES = 160;
+
+// Hash of the coefficients of one unit of a pair
+function automatic longint unit_signature(bgt_ref_model model, adapt_unit_e unit, int pair);
+  longint signature = 0;
+  case (unit)
+    ADAPT_ECHO: begin
+      for (int tap = 0; tap < EC_TAPS; tap++) begin
+        signature = signature * 31 + longint'(model.coef_value(COEF_UNIT_ECHO, pair, 0, tap));
+      end
+    end
+    ADAPT_NEXT: begin
+      for (int filter = 0; filter < NEXT_FILTERS; filter++) begin
+        for (int tap = 0; tap < NEXT_TAPS; tap++) begin
+          signature = signature * 31 +
+              longint'(model.coef_value(COEF_UNIT_NEXT, pair, filter, tap));
+        end
+      end
+    end
+    ADAPT_FFE: begin
+      for (int tap = 0; tap < FFE_TAPS; tap++) begin
+        signature = signature * 31 + longint'(model.coef_value(COEF_UNIT_FFE, pair, 0, tap));
+      end
+    end
+    ADAPT_DFE: begin
+      for (int tap = 0; tap < DFE_TAPS; tap++) begin
+        signature = signature * 31 + longint'(model.coef_value(COEF_UNIT_DFE, pair, 0, tap));
+      end
+    end
+    default: signature = longint'(model.coef_value(COEF_UNIT_GAIN, pair, 0, 0));
+  endcase
+  return signature;
+endfunction
+
+// Record every cycle up to last_cycle, with the units whose update in that cycle changed them
+function automatic void watch_gate(bgt_ref_model model, phase_change_t phases[$],
+                                   port_event_t events[$], int last_cycle,
+                                   ref gate_sample_t samples[$]);
+  samples.delete();
+  for (int cycle = 0; cycle <= last_cycle + 1; cycle++) begin
+    gate_sample_t sample;
+    drive(model, phases, events, cycle - 1);
+    model.begin_cycle();
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      sample.mse[pair]   = model.seq.average_mse[pair];
+      sample.moved[pair] = 0;
+      for (int unit = 0; unit < ADAPT_UNITS; unit++) begin
+        sample.signature[pair][unit] = unit_signature(model, adapt_unit_e'(unit), pair);
+        if (cycle > 0 && samples[cycle-1].signature[pair][unit] != sample.signature[pair][unit])
+          samples[cycle-1].moved[pair] |= 1 << unit;
+      end
+    end
+    samples.push_back(sample);
+  end
+  void'(samples.pop_back());
+endfunction
+
+// First cycle from which the pair's A_mse is held below the gate, -1 if none
+function automatic int first_open(gate_sample_t samples[$], int pair, longint gate);
+  foreach (samples[cycle]) if (samples[cycle].mse[pair] < gate) return cycle;
+  return -1;
+endfunction
+
+// Units changed by the updates of cycles first to last, in all of them or only the gated ones
+function automatic int moved_units(gate_sample_t samples[$], int pair, int first, int last,
+                                   longint gate = -1);
+  int found = 0;
+  for (int cycle = first; cycle <= last; cycle++) begin
+    if (samples[cycle].mse[pair] >= gate) found |= samples[cycle].moved[pair];
+  end
+  return found;
+endfunction
+
+// Follower SILENT in step 0 with GATE and every unit, A_mse at shift 4
+function automatic void load_gate_step(bgt_ref_model model, longint gate);
+  unity_gain(model);
+  model.set_register(0, ADDR_STEP_CTRL, 'h0000_601F);
+  model.set_register(0, ADDR_STEP_SHIFT, 'h0104_2210);
+  model.set_register(0, ADDR_AVERAGE, 'h00FF_0884);
+  model.set_register(0, ADDR_MSE_GATE, 32'(gate));
+endfunction
+
+// Pair 0 at 450 with TX code 1 and pair 1 at 400, so that the training errors are -62 and -112
+function automatic void gate_input(ref port_event_t events[$], input int last_cycle);
+  for (int cycle = 0; cycle <= last_cycle + 1; cycle++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      events.push_back(port_event(cycle, 0, lane, 450, 1));
+      events.push_back(port_event(cycle, 1, lane, 400));
+    end
+  end
+endfunction
+
+// MSE gate of the equalizer in a GATE step
+task automatic gate_cases();
+  bgt_ref_model gated = new();
+  bgt_ref_model software = new();
+  bgt_ref_model closed = new();
+  bgt_ref_model frozen = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  port_event_t rail_events[$];
+  gate_sample_t samples[$];
+  int open;
+  int rail;
+
+  $display("smoke: gate cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_SILENT)};
+  gate_input(events, GATE_CYCLES);
+
+  // Reset gate: pair 0 opens once its A_mse falls below it, pair 1 stays at or above it
+  load_gate_step(gated, GATE_RESET);
+  watch_gate(gated, phases, events, GATE_CYCLES, samples);
+  open = first_open(samples, 0, GATE_RESET);
+  $display("smoke: pair 0 A_mse below MSE_GATE from cycle %0d", open);
+  expect_value("pair 0 opens after the step starts", 1, int'(open > 20 && open < GATE_CYCLES));
+  expect_value("pair 0 A_mse in the last gated cycle at or above MSE_GATE", 1,
+               int'(samples[open-1].mse[0] >= GATE_RESET));
+  expect_value("pair 0 equalizer moved while gated", 0, moved_units(samples, 0, 0, open - 1
+               ) & EQUALIZER_MASK);
+  expect_value("pair 0 echo adapting while gated", 1 << ADAPT_ECHO, moved_units(
+               samples, 0, 0, open - 1) & (1 << ADAPT_ECHO));
+  expect_value("pair 0 equalizer updated in its first open cycle", EQUALIZER_MASK,
+               samples[open].moved[0] & EQUALIZER_MASK);
+  expect_value("pair 0 equalizer moved at or above MSE_GATE", 0, moved_units(
+               samples, 0, 0, GATE_CYCLES, GATE_RESET) & EQUALIZER_MASK);
+  expect_value("pair 1 never below MSE_GATE", -1, first_open(samples, 1, GATE_RESET));
+  expect_value("pair 1 equalizer moved", 0, moved_units(samples, 1, 0, GATE_CYCLES
+               ) & EQUALIZER_MASK);
+  expect_value("pair 1 NEXT adapting while gated", 1 << ADAPT_NEXT, moved_units(
+               samples, 1, 0, GATE_CYCLES) & (1 << ADAPT_NEXT));
+
+  // Software mode with the same step and shifts gates nothing
+  load_gate_step(software, GATE_RESET);
+  software.set_register(0, ADDR_ADAPT_CTRL, 'h8000_001F);
+  software.set_register(0, ADDR_ADAPT_STEP, 'h0104_2210);
+  watch_gate(software, phases, events, GATE_CYCLES, samples);
+  expect_value("pair 1 equalizer moved at or above MSE_GATE in software mode", EQUALIZER_MASK,
+               moved_units(samples, 1, 0, GATE_CYCLES, GATE_RESET) & EQUALIZER_MASK);
+
+  // MSE_GATE 0 holds the equalizer of every pair, the cancellers keep adapting
+  load_gate_step(closed, 0);
+  watch_gate(closed, phases, events, GATE_CYCLES, samples);
+  for (int pair = 0; pair < 2; pair++) begin
+    expect_value($sformatf("pair %0d equalizer moved with MSE_GATE 0", pair), 0, moved_units(
+                 samples, pair, 0, GATE_CYCLES) & EQUALIZER_MASK);
+  end
+  expect_value("pair 0 echo adapting with MSE_GATE 0", 1 << ADAPT_ECHO, moved_units(
+               samples, 0, 0, GATE_CYCLES) & (1 << ADAPT_ECHO));
+
+  // FFE frozen and a rail sample of pair 0 ten cycles after it opens
+  rail = open + 10;
+  rail_events = events;
+  rail_events.push_back(port_event(rail, 0, 0, 511, 1));
+  load_gate_step(frozen, GATE_RESET);
+  frozen.set_freeze(0, 1 << ADAPT_FFE);
+  watch_gate(frozen, phases, rail_events, GATE_CYCLES, samples);
+  expect_value("pair 0 opens in the same cycle with the FFE frozen", open, first_open(
+               samples, 0, GATE_RESET));
+  expect_value("pair 0 units updated in its first open cycle, FFE frozen",
+               EQUALIZER_MASK & ~(1 << ADAPT_FFE), samples[open].moved[0] & EQUALIZER_MASK);
+  expect_value("pair 0 frozen FFE moved", 0, moved_units(samples, 0, 0, GATE_CYCLES
+               ) & (1 << ADAPT_FFE));
+  expect_value("pair 0 A_mse below MSE_GATE in the hold-off", 1,
+               int'(samples[rail+7].mse[0] < GATE_RESET));
+  expect_value("pair 0 units updated before the hold-off",
+               (1 << ADAPT_ECHO) | (1 << ADAPT_DFE) | (1 << ADAPT_GAIN), moved_units(
+               samples, 0, rail + 1, rail + 6));
+  expect_value("pair 0 units updated in the hold-off", 0, moved_units(
+               samples, 0, rail + 7, rail + 21));
+endtask
+
+// MSE_GATE, STEP_CTRL.GATE and the start-up reset values
+task automatic gate_register_cases();
+  bgt_ref_model model = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: gate register cases");
+  phases = '{phase_from(0, PHASE_IDLE)};
+  events = '{};
+  expect_value("MSE_GATE in the map", 1, int'(register_in_map(ADDR_MSE_GATE)));
+  expect_value("MSE_GATE writable", 0, int'(register_read_only(ADDR_MSE_GATE)));
+  expect_value("MSE_GATE reset value", 'h0020_4D5C, int'(read_at(
+               model, phases, events, 0, ADDR_MSE_GATE)));
+  expect_value("STEP_CTRL[6] reset value", 'h0020_4C1F, int'(read_at(
+               model, phases, events, 0, ADDR_STEP_CTRL + 8 * 6)));
+  expect_value("STEP_CTRL[7] reset value", 'h0000_641F, int'(read_at(
+               model, phases, events, 0, ADDR_STEP_CTRL + 8 * 7)));
+  expect_value("STATUS_HOLD reset value", 'h0800_2000, int'(read_at(
+               model, phases, events, 0, ADDR_STATUS_HOLD)));
+  expect_value("MSE_OK_TRAINING reset value", 'h0008_2000, int'(read_at(
+               model, phases, events, 0, ADDR_MSE_OK_TRAINING)));
+
+  // Write ones, then a word with bit 31 set
+  model.write_register(0, ADDR_MSE_GATE, 'hFFFF_FFFF);
+  model.write_register(0, ADDR_STEP_CTRL + 8 * 6, 'hFFFF_FFFF);
+  expect_value("MSE_GATE after a write of ones", 'h7FFF_FFFF, int'(read_at(
+               model, phases, events, 1, ADDR_MSE_GATE)));
+  expect_value("STEP_CTRL[6] after a write of ones", 'hFFFF_7F7F, int'(read_at(
+               model, phases, events, 1, ADDR_STEP_CTRL + 8 * 6)));
+  model.write_register(1, ADDR_MSE_GATE, 'h8000_0001);
+  expect_value("MSE_GATE after a write of 0x8000_0001", 1, int'(read_at(
+               model, phases, events, 2, ADDR_MSE_GATE)));
+endtask

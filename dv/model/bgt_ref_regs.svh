@@ -55,6 +55,7 @@ localparam int ADDR_MSE_FAIL_TRAINING = 'h16C;
 localparam int ADDR_SIGNAL_PAM5 = 'h170;
 localparam int ADDR_SIGNAL_TRAINING = 'h174;
 localparam int ADDR_FAR_END_LEVEL = 'h178;
+localparam int ADDR_MSE_GATE = 'h17C;
 localparam int ADDR_STEP_CTRL = 'h200;
 localparam int ADDR_STEP_SHIFT = 'h204;
 localparam int ADDR_SCHED_LAST = ADDR_STEP_SHIFT + 8 * (SCHED_STEPS - 1);
@@ -69,8 +70,8 @@ localparam int unsigned STEP_CTRL_RESET[SCHED_STEPS] = '{
     'h0008_0E60,
     'h0008_0F03,
     'h0008_0F03,
-    'h0020_0C1F,
-    'h0000_241F,
+    'h0020_4C1F,
+    'h0000_641F,
     'h0010_0020,
     'h0020_0103,
     'h0010_1103,
@@ -132,7 +133,7 @@ endfunction
 // Registers whose value software writes and reads back
 function automatic int unsigned register_mask(int offset);
   if (offset >= ADDR_STEP_CTRL && offset <= ADDR_SCHED_LAST) begin
-    return offset[2] ? 'h01FF_FFFF : 'hFFFF_3F7F;
+    return offset[2] ? 'h01FF_FFFF : 'hFFFF_7F7F;
   end
   case (offset)
     ADDR_CTRL:              return 'h0000_0013;
@@ -165,6 +166,7 @@ function automatic int unsigned register_mask(int offset);
     ADDR_SIGNAL_PAM5:       return 'h7FFF_FFFF;
     ADDR_SIGNAL_TRAINING:   return 'h7FFF_FFFF;
     ADDR_FAR_END_LEVEL:     return 'h7FFF_FFFF;
+    ADDR_MSE_GATE:          return 'h7FFF_FFFF;
     default:                return 0;
   endcase
 endfunction
@@ -186,16 +188,17 @@ function automatic int unsigned register_reset(int offset);
     ADDR_AGC_BAND:          return 'h0140_00A0;
     ADDR_SCHED_START:       return 'h0F8F_0F30;
     ADDR_TIMERS:            return 'h0400_0004;
-    ADDR_STATUS_HOLD:       return 'h0800_0800;
+    ADDR_STATUS_HOLD:       return 'h0800_2000;
     ADDR_HOLD_TIMES:        return 'h0100_0400;
     ADDR_AVERAGE:           return 'h00FF_088A;
     ADDR_MSE_OK_PAM5:       return 'h0008_2000;
     ADDR_MSE_FAIL_PAM5:     return 'h0010_3000;
-    ADDR_MSE_OK_TRAINING:   return 'h0010_3000;
+    ADDR_MSE_OK_TRAINING:   return 'h0008_2000;
     ADDR_MSE_FAIL_TRAINING: return 'h0033_3000;
     ADDR_SIGNAL_PAM5:       return 'h0080_0000;
     ADDR_SIGNAL_TRAINING:   return 'h0080_0000;
     ADDR_FAR_END_LEVEL:     return 'h0019_0000;
+    ADDR_MSE_GATE:          return 'h0020_4D5C;
     default:                return 0;
   endcase
 endfunction

@@ -7,6 +7,8 @@ class bgt_ref_seq;
   localparam int TIMER_LIMIT = 1 << 24;
   localparam int MAXWAIT_LIMIT = (1 << 24) - 1;
   localparam longint AVERAGE_TOP = (longint'(1) << AVERAGE_W) - 1;
+  localparam int EQUALIZER_UNITS = (1 << int'(ADAPT_FFE)) | (1 << int'(ADAPT_DFE)) |
+      (1 << int'(ADAPT_GAIN));
 
   // Schedule
   int          step_index;
@@ -40,6 +42,7 @@ class bgt_ref_seq;
   int          timing_mode;
   int          agc_mode;
   bit          holdoff         [NUM_PAIRS];
+  bit          gated           [NUM_PAIRS];
 
   // Restarts at the end of the current cycle
   int          reinit_units;
@@ -83,6 +86,7 @@ class bgt_ref_seq;
       average_residual[pair] = 0;
       adapt_units[pair] = 0;
       holdoff[pair] = 0;
+      gated[pair] = 0;
       overload_event[pair] = 0;
     end
   endfunction
@@ -128,6 +132,8 @@ class bgt_ref_seq;
     int timing_pairs = regs.field(ADDR_AVERAGE, 20, NUM_PAIRS);
     int unsigned control = software ? regs.word(ADDR_ADAPT_CTRL) : step_ctrl;
     bit status_hold = !software && step_ctrl[11];
+    bit gate = !software && step_ctrl[14];
+    longint mse_gate = longint'(regs.word(ADDR_MSE_GATE));
     bit exit_far_end = step_ctrl[12];
     int ok_hold = regs.field(ADDR_STATUS_HOLD, 0, 16);
     int fail_hold = regs.field(ADDR_STATUS_HOLD, 16, 16);
@@ -181,6 +187,8 @@ class bgt_ref_seq;
     adapt_residual = control[8];
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       adapt_units[pair] = holdoff[pair] ? 0 : int'(control & ((1 << ADAPT_UNITS) - 1)) & ~freeze;
+      gated[pair] = gate && average_mse[pair] >= mse_gate;
+      if (gated[pair]) adapt_units[pair] &= ~EQUALIZER_UNITS;
     end
 
     // Timing and gain-loop modes
