@@ -45,6 +45,7 @@ package bgt_tests_pkg;
   localparam int ADDR_SIGNAL_PAM5 = 'h170;
   localparam int ADDR_SIGNAL_TRAINING = 'h174;
   localparam int ADDR_FAR_END_LEVEL = 'h178;
+  localparam int ADDR_MSE_GATE = 'h17C;
   localparam int ADDR_STEP_CTRL = 'h200;
   localparam int ADDR_STEP_SHIFT = 'h204;
 
@@ -700,7 +701,7 @@ package bgt_tests_pkg;
     env.write_reg(REG_STATUS, 32'hF, 1'b1);
     env.write_reg(REG_COEF_RDATA, 32'h1234, 1'b1);
     env.expect_reg(REG_ID, BLOCK_ID);
-    invalid = '{'h01C, 'h0AC, 'h0F0, 'h0FC, 'h118, 'h128, 'h13C, 'h154, 'h17C, 'h280, 'h7FC, 'hFFC};
+    invalid = '{'h01C, 'h0AC, 'h0F0, 'h0FC, 'h118, 'h128, 'h13C, 'h154, 'h180, 'h280, 'h7FC, 'hFFC};
     foreach (invalid[index]) begin
       env.read_reg(invalid[index], value, 1'b1);
       env.write_reg(invalid[index], 32'hFFFF_FFFF, 1'b1);

@@ -28,8 +28,8 @@
       32'h0008_0E60,
       32'h0008_0F03,
       32'h0008_0F03,
-      32'h0020_0C1F,
-      32'h0000_241F,
+      32'h0020_4C1F,
+      32'h0000_641F,
       32'h0010_0020,
       32'h0020_0103,
       32'h0010_1103,
@@ -250,7 +250,7 @@
                                  32'h0FFF_0FFF));
     map.push_back(register_entry("TIMERS", -1, ADDR_TIMERS, ACCESS_RW, TIMERS_RESET, 32'hFFFF_FFFF)
                   );
-    map.push_back(register_entry("STATUS_HOLD", -1, ADDR_STATUS_HOLD, ACCESS_RW, 32'h0800_0800,
+    map.push_back(register_entry("STATUS_HOLD", -1, ADDR_STATUS_HOLD, ACCESS_RW, 32'h0800_2000,
                                  32'hFFFF_FFFF));
     map.push_back(register_entry("HOLD_TIMES", -1, ADDR_HOLD_TIMES, ACCESS_RW, 32'h0100_0400,
                                  32'hFFFF_FFFF));
@@ -261,7 +261,7 @@
     map.push_back(register_entry("MSE_FAIL_PAM5", -1, ADDR_MSE_FAIL_PAM5, ACCESS_RW, 32'h0010_3000,
                                  32'h7FFF_FFFF));
     map.push_back(register_entry("MSE_OK_TRAINING", -1, ADDR_MSE_OK_TRAINING, ACCESS_RW,
-                                 32'h0010_3000, 32'h7FFF_FFFF));
+                                 32'h0008_2000, 32'h7FFF_FFFF));
     map.push_back(register_entry("MSE_FAIL_TRAINING", -1, ADDR_MSE_FAIL_TRAINING, ACCESS_RW,
                                  32'h0033_3000, 32'h7FFF_FFFF));
     map.push_back(register_entry("SIGNAL_PAM5", -1, ADDR_SIGNAL_PAM5, ACCESS_RW, 32'h0080_0000,
@@ -270,9 +270,11 @@
                                  32'h0080_0000, 32'h7FFF_FFFF));
     map.push_back(register_entry("FAR_END_LEVEL", -1, ADDR_FAR_END_LEVEL, ACCESS_RW, 32'h0019_0000,
                                  32'h7FFF_FFFF));
+    map.push_back(register_entry("MSE_GATE", -1, ADDR_MSE_GATE, ACCESS_RW, 32'h0020_4D5C,
+                                 32'h7FFF_FFFF));
     for (int step = 0; step < SCHEDULE_STEPS; step++) begin
       map.push_back(register_entry("STEP_CTRL", step, ADDR_STEP_CTRL + 8 * step, ACCESS_RW,
-                                   STEP_CTRL_RESET[step], 32'hFFFF_3F7F));
+                                   STEP_CTRL_RESET[step], 32'hFFFF_7F7F));
       map.push_back(register_entry("STEP_SHIFT", step, ADDR_STEP_SHIFT + 8 * step, ACCESS_RW,
                                    STEP_SHIFT_RESET[step], 32'h01FF_FFFF));
     end
