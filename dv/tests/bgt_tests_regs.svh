@@ -1259,7 +1259,9 @@
     env.read_reg(ADDR_CNT_MAXWAIT, value);
     env.check(value == 1, $sformatf("%0d maxwait expiries in 300 cycles of TRAINING, expected 1",
                                     value));
-    check_restart(env, "maxwait expiry in TRAINING", slots, frozen, 1'b1, ffe_main, gain, values);
+    check_restart(env, "maxwait expiry in TRAINING", slots,
+                  frozen | (1 << ADAPT_FFE) | (1 << ADAPT_DFE) | (1 << ADAPT_GAIN), 1'b1, ffe_main,
+                  gain, values);
 
     load_samples(env, slots, 'h1F, values);
     env.write_reg(REG_CTRL, CTRL_WARM_RESTART);
