@@ -29,6 +29,9 @@ module bgt_seq
     output logic          [  NUM_PAIRS-1:0]            seq_reg_overload
 );
 
+  localparam logic [ADAPT_UNITS-1:0] EQUALIZER_UNITS = (ADAPT_UNITS'(1) << ADAPT_FFE)
+      | (ADAPT_UNITS'(1) << ADAPT_DFE) | (ADAPT_UNITS'(1) << ADAPT_GAIN);
+
   phase_e phase_previous;
   logic phase_change;
   logic idle_entry;
@@ -37,6 +40,7 @@ module bgt_seq
   logic schedule_restart;
   logic average_restart;
   logic unit_reinit;
+  logic equalizer_kept;
   logic status_force;
   logic sts_seq_expiry;
   logic sts_seq_far_end;
@@ -51,6 +55,8 @@ module bgt_seq
   logic [NUM_PAIRS-1:0] ovl_seq_active;
   logic [NUM_PAIRS-1:0] ovl_seq_overloaded;
   logic [NUM_PAIRS-1:0] sts_seq_failing;
+  logic timing_holdoff;
+  logic [1:0] timing_holdoff_delay;
   logic timing_coast;
   logic timing_track_coast;
   logic [NUM_PAIRS-1:0] timing_counted;
@@ -83,7 +89,13 @@ module bgt_seq
   assign status_force = (phs_seq_phase == PHASE_IDLE) || follower_training_entry || sts_seq_expiry
       || reg_seq_retrain;
 
-  assign seq_pair_reinit = {ADAPT_UNITS{unit_reinit}} & ~reg_seq_config.freeze;
+  // Keep the follower's equalizer over a TRAINING restart
+  // Its TRAINING steps gate the FFE, DFE and gain trim by MSE_GATE, and from their initial values no
+  // pair would reach the gate. A cold restart happens in IDLE, so it is never kept.
+  assign equalizer_kept = (phs_seq_phase == PHASE_TRAINING) && (phs_seq_role == ROLE_FOLLOWER);
+
+  assign seq_pair_reinit = {ADAPT_UNITS{unit_reinit}} & ~reg_seq_config.freeze
+      & ~({ADAPT_UNITS{equalizer_kept}} & EQUALIZER_UNITS);
   assign seq_tr_reinit = cold_restart;
   assign seq_agc_reinit = cold_restart;
 
@@ -129,8 +141,21 @@ module bgt_seq
     assign seq_pair_adapt_ctrl[pair].step = source_adapt.step;
   end
 
+  // Delay the hold-off coast by the detector pipeline
+  // The loop update at the end of cycle c uses the detector sums of cycle c - 2, so it coasts when
+  // a timing pair was held off then.
+  assign timing_holdoff = |(ovl_seq_active & reg_seq_config.timing_pairs);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_holdoff_delay <= '0;
+    end else begin
+      timing_holdoff_delay <= {timing_holdoff_delay[0], timing_holdoff};
+    end
+  end
+
   // Set the timing mode
-  assign timing_coast = |(ovl_seq_active & reg_seq_config.timing_pairs);
+  assign timing_coast = timing_holdoff_delay[1];
   assign timing_counted = reg_seq_config.timing_pairs & reg_seq_config.status_pairs;
   assign timing_track_coast = (timing_counted != '0)
       && ((sts_seq_failing & timing_counted) == timing_counted) && (phs_seq_phase != PHASE_IDLE);

@@ -73,6 +73,10 @@ module bgt_seq_checker
   logic idle_entry;
   logic cold_expected;
   logic [ADAPT_UNITS-1:0] reinit_expected;
+  logic follower_training;
+  logic [1:0] holdoff_history;
+  localparam logic [ADAPT_UNITS-1:0] EQUALIZER_MASK = (ADAPT_UNITS'(1) << ADAPT_FFE)
+      | (ADAPT_UNITS'(1) << ADAPT_DFE) | (ADAPT_UNITS'(1) << ADAPT_GAIN);
   logic run_restart_expected;
   logic force_expected;
   logic hold_expected;
@@ -221,7 +225,9 @@ module bgt_seq_checker
   // Reinitialize the timing loop and gain code only at a cold IDLE entry
   assign cold_expected = idle_entry && !reg_seq_config.warm_restart;
   assign reinit_expected = (cold_expected || reg_seq_retrain
-      || (expiry_expected && (phs_seq_phase == PHASE_TRAINING))) ? ~reg_seq_config.freeze : '0;
+      || (expiry_expected && (phs_seq_phase == PHASE_TRAINING))) ?
+      ~reg_seq_config.freeze & ~(follower_training ? EQUALIZER_MASK : '0) : '0;
+  assign follower_training = (phs_seq_phase == PHASE_TRAINING) && (phs_seq_role == ROLE_FOLLOWER);
 
   // Qualify the pairs from the averages
   assign threshold = reg_seq_config.threshold[top_seq_training];
@@ -443,7 +449,16 @@ module bgt_seq_checker
   // Recompute the timing mode from the step, the hold-offs and the failing pairs
   assign timing_source = reg_seq_config.software ? reg_seq_config.software_ctrl.timing :
       step_ctrl.timing;
-  assign timing_holdoff = |(holdoff_expected & reg_seq_config.timing_pairs);
+  // Take the hold-off of two cycles earlier, as the detector delays its sums
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holdoff_history <= '0;
+    end else begin
+      holdoff_history <= {holdoff_history[0], |(holdoff_expected & reg_seq_config.timing_pairs)};
+    end
+  end
+
+  assign timing_holdoff = holdoff_history[1];
   assign timing_failing = ((reg_seq_config.timing_pairs & reg_seq_config.status_pairs) != '0)
       && ((~failing_expected & reg_seq_config.timing_pairs & reg_seq_config.status_pairs) == '0)
       && (phs_seq_phase != PHASE_IDLE);
