@@ -23,6 +23,8 @@ module bgt_seq_average
 
   average_t [LANES-1:0] sample_scaled;
   average_t [LANES:0] lane_average;
+  diff_t [LANES-1:0] lane_step;
+  diff_t [LANES-1:0] step_total;
   average_t average_next;
 
   if (SQUARE_BITS + SCALE_SHIFT > AVERAGE_W) begin : g_width_check
@@ -46,15 +48,24 @@ module bgt_seq_average
   // Apply the symbols in order, even lane first
   // Each stage is a weighted mean of two values in 0 to AVERAGE_MAX, so the sum is formed modulo
   // 2**AVERAGE_W from the low bits of the shifted difference and needs no clamp.
+  // A symbol's difference is taken from the average held at the start of the cycle, less the steps
+  // of the symbols before it. This equals its difference from the running average exactly and takes
+  // one carry chain off the path from the squares to the register.
   assign lane_average[0] = avg_seq_value;
+  assign step_total[0]   = '0;
+
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_total
+    assign step_total[lane] = step_total[lane-1] + lane_step[lane-1];
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_stage
+    diff_t gap;
     diff_t difference;
-    average_t weighted;
 
-    assign difference = diff_t'(sample_scaled[lane]) - diff_t'(lane_average[lane]);
-    assign weighted = AVERAGE_W'(difference >>> reg_avg_shift);
-    assign lane_average[lane+1] = lane_average[lane] + weighted;
+    assign gap = diff_t'(sample_scaled[lane]) - diff_t'(avg_seq_value);
+    assign difference = gap - step_total[lane];
+    assign lane_step[lane] = difference >>> reg_avg_shift;
+    assign lane_average[lane+1] = lane_average[lane] + AVERAGE_W'(lane_step[lane]);
   end
 
   assign average_next = lane_average[LANES];
