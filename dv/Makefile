@@ -27,7 +27,16 @@ LONG_LMS_DATA_CYCLES := 131072
 
 # Cycles of TRAINING before the partner of a leader starts to send
 LEADER_PARTNER_START := 2048
-SOURCES := $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f model/*.sv model/*.svh tb/*.sv tb/*.svh tb/*.f tests/*.sv tests/*.svh)
+SOURCES := $(wildcard $(RTL_DIR)/*/*.sv $(RTL_DIR)/*/*.f model/*.sv model/*.svh tb/*.sv tb/*.svh tb/*.f tests/*.sv tests/*.svh \
+  cover/* coverage/*.vlt)
+
+# Line coverage and cover points in the one testbench build, off with COVERAGE=0 (mutant copies)
+COVERAGE ?= 1
+COVERAGE_STAMP := $(BUILD_ABS)/coverage_$(COVERAGE).stamp
+ifeq ($(COVERAGE),1)
+COVERAGE_BUILD := --coverage-line --coverage-user coverage/bgt_coverage.vlt -F cover/bgt_cover.f
+COVERAGE_RUN = --coverage-dir $(1)
+endif
 
 # Build parallelism, extra Verilator options and make variables of the C++ build
 BUILD_JOBS ?= 0
@@ -63,10 +72,16 @@ all: test
 
 build: $(BINARY)
 
-$(BINARY): $(SOURCES)
+# Rebuild when COVERAGE changes
+$(COVERAGE_STAMP):
+	@mkdir -p $(BUILD_ABS)
+	@rm -f $(BUILD_ABS)/coverage_*.stamp
+	@touch $@
+
+$(BINARY): $(SOURCES) $(COVERAGE_STAMP)
 	@mkdir -p $(OBJ_DIR)
-	@echo "build: Verilator build of bgt_tb_top in $(OBJ_DIR)"
-	@$(VERILATOR) $(VERILATOR_FLAGS) $(LINT_WAIVERS) -F $(RTL_LIST) -F $(SVA_LIST) -F $(TB_LIST) \
+	@echo "build: Verilator build of bgt_tb_top in $(OBJ_DIR)$(if $(COVERAGE_BUILD), with coverage)"
+	@$(VERILATOR) $(VERILATOR_FLAGS) $(LINT_WAIVERS) -F $(RTL_LIST) -F $(SVA_LIST) -F $(TB_LIST) $(COVERAGE_BUILD) \
 	  > $(BUILD_ABS)/build.log 2>&1 || { tail -n 60 $(BUILD_ABS)/build.log; echo "build: failed"; exit 1; }
 	@echo "build: done, $$(grep -c '^%Warning' $(BUILD_ABS)/build.log) warnings (log $(BUILD_ABS)/build.log)"
 
@@ -116,11 +131,13 @@ test:
 	cat $(BUILD_ABS)/channels.log; \
 	if [ $$channels_status -ne 0 ]; then echo "test: channel and model files failed"; fi; \
 	test $$build_status -eq 0 && test $$channels_status -eq 0
-	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs --timeout 900 --times $(TEST_TIMES) +CHANNEL_DIR=$(CHANNEL_DIR)
+	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs --timeout 900 --times $(TEST_TIMES) \
+	  $(call COVERAGE_RUN,$(BUILD_ABS)/coverage) +CHANNEL_DIR=$(CHANNEL_DIR)
 
 long: build
 	@$(MAKE) --no-print-directory channels CHANNEL_DIR=$(LONG_CHANNEL_DIR) LMS_DATA_CYCLES=$(LONG_LMS_DATA_CYCLES)
-	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs_long --timeout 7200 +CHANNEL_DIR=$(LONG_CHANNEL_DIR) +LONG \
+	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs_long --timeout 7200 $(call COVERAGE_RUN,$(BUILD_ABS)/coverage_long) \
+	  +CHANNEL_DIR=$(LONG_CHANNEL_DIR) +LONG \
 	  +WATCHDOG=20000000
 
 clean:

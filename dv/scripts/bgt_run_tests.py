@@ -51,10 +51,12 @@ def write_times(path, durations, list_path):
             target.write(f"{name} {durations[name]:.1f}\n")
 
 
-def run_one(binary, name, seed, log_dir, plusargs, timeout):
+def run_one(binary, name, seed, log_dir, plusargs, timeout, coverage_dir):
     log_path = os.path.join(log_dir, f"{name}.log")
     command = [binary, f"+TEST={name}", f"+SEED={seed}", f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2"] + plusargs
+    if coverage_dir:
+        command.append(f"+verilator+coverage+file+{os.path.join(coverage_dir, name + '.dat')}")
     start = time.time()
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
@@ -85,6 +87,7 @@ def main():
     parser.add_argument("--tests", default="", help="comma-separated subset")
     parser.add_argument("--times", default="", help="test times of an earlier run, longest started first")
     parser.add_argument("--save-times", default="", help="write the test times of this run here")
+    parser.add_argument("--coverage-dir", default="", help="write each test's coverage data here")
     parser.add_argument("plusargs", nargs="*")
     args = parser.parse_args()
 
@@ -110,10 +113,21 @@ def main():
         print(f"bgt_run_tests: no times file {args.times}, tests run in list order", flush=True)
     print(f"bgt_run_tests: {len(tests)} tests on {args.jobs} jobs, logs in {args.log_dir}", flush=True)
 
+    # Start the coverage folder afresh and name the tests whose data it must hold
+    if args.coverage_dir:
+        os.makedirs(args.coverage_dir, exist_ok=True)
+        for entry in os.listdir(args.coverage_dir):
+            if entry.endswith(".dat") or entry == "tests.txt":
+                os.remove(os.path.join(args.coverage_dir, entry))
+        with open(os.path.join(args.coverage_dir, "tests.txt"), "w") as target:
+            target.writelines(f"{name}\n" for name, _ in tests)
+        print(f"bgt_run_tests: coverage data in {args.coverage_dir}", flush=True)
+
     results = []
     durations = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, args.binary, name, seed, args.log_dir, args.plusargs, args.timeout)
+        futures = [pool.submit(run_one, args.binary, name, seed, args.log_dir, args.plusargs, args.timeout,
+                               args.coverage_dir)
                    for name, seed in tests]
         for future in concurrent.futures.as_completed(futures):
             name, passed, verdict, seconds, log_path, note = future.result()

@@ -18,7 +18,17 @@ SOURCES := -F $(REPO)/rtl/common/bgt_common.f \
   $(REPO)/dv/unit/dfe/bgt_dfe_tb.sv
 DEPENDS := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/common/*.f $(REPO)/rtl/dfe/*.sv $(REPO)/rtl/dfe/*.f \
   $(REPO)/dv/model/*.sv $(REPO)/dv/model/*.svh $(REPO)/dv/model/*.vlt $(REPO)/dv/unit/dfe/*.sv \
-  $(REPO)/dv/unit/dfe/*.vlt)
+  $(REPO)/dv/unit/dfe/*.vlt $(REPO)/dv/cover/* $(REPO)/dv/coverage/*.vlt)
+
+# Line coverage and cover points, off with COVERAGE=0 (mutant copies)
+COVERAGE ?= 1
+COVERAGE_DATA := $(BUILD_ABS)/coverage.dat
+COVERAGE_STAMP := $(BUILD_ABS)/coverage_$(COVERAGE).stamp
+ifeq ($(COVERAGE),1)
+COVERAGE_BUILD := --coverage-line --coverage-user $(REPO)/dv/coverage/bgt_coverage.vlt \
+  -F $(REPO)/dv/cover/bgt_cover_dfe.f
+COVERAGE_RUN := +verilator+coverage+file+$(COVERAGE_DATA)
+endif
 
 # Compile speed, see dv/Makefile
 SPEED_FLAGS := -fno-inline-funcs-eager --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
@@ -26,13 +36,14 @@ SPEED_FLAGS := -fno-inline-funcs-eager --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
 # Random initial state at build and run, assertions on
 BUILD_FLAGS := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
   -j 0 -Wno-fatal --top-module $(TOP) --Mdir $(BUILD_ABS)/obj -o $(BINARY) $(SPEED_FLAGS)
-RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COVERAGE_RUN)
 RUN_PLUSARGS ?=
 
 .PHONY: test build lint clean
 
 test: $(BINARY)
 	@echo "bgt_dfe_tb: run with initial-state seed $(SEED), log $(LOG)"
+	@rm -f $(COVERAGE_DATA)
 	@status=0; $(BINARY) $(RUN_FLAGS) $(RUN_PLUSARGS) > $(LOG) 2>&1 || status=$$?; \
 	grep -E '^(test |PASS|FAIL|  ERROR|  PAM5|  LMS|  symbol set|        inputs|%Error|%Warning|\[)' $(LOG) | head -200; \
 	if grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(LOG); then \
@@ -49,10 +60,16 @@ test: $(BINARY)
 
 build: $(BINARY)
 
-$(BINARY): $(DEPENDS)
+# Rebuild when COVERAGE changes
+$(COVERAGE_STAMP):
+	@mkdir -p $(BUILD_ABS)
+	@rm -f $(BUILD_ABS)/coverage_*.stamp
+	@touch $@
+
+$(BINARY): $(DEPENDS) $(COVERAGE_STAMP)
 	@mkdir -p $(BUILD_ABS)
 	@echo "bgt_dfe_tb: Verilator build in $(BUILD_ABS)"
-	@$(VERILATOR) $(BUILD_FLAGS) $(WAIVERS) $(SOURCES) > $(BUILD_ABS)/build.log 2>&1 || \
+	@$(VERILATOR) $(BUILD_FLAGS) $(WAIVERS) $(SOURCES) $(COVERAGE_BUILD) > $(BUILD_ABS)/build.log 2>&1 || \
 	  { grep -E '^%(Error|Warning)' $(BUILD_ABS)/build.log | head -40; \
 	    echo "bgt_dfe_tb: build failed (log $(BUILD_ABS)/build.log)"; echo "0 passed, 1 failed"; exit 1; }
 
