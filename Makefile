@@ -56,7 +56,7 @@ SYN_NETLISTS = $(foreach block,$(SYN_BLOCKS),$(call syn_netlist,$(block)))
 SYN_SLOW_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYN_LEFS = $(addprefix $(FLOW_HOME)/platforms/ihp-sg13g2/lef/,sg13g2_tech.lef sg13g2_stdcell.lef)
 
-.PHONY: all lint elab test formal mutants mutants_unit mutants_top synth clean
+.PHONY: all lint elab test coverage formal mutants mutants_unit mutants_top synth clean
 
 all: lint elab test
 
@@ -107,6 +107,7 @@ test_dir_top := dv
 # Run every suite, even after a failure, and add up their closing counts
 test:
 	@mkdir -p $(BUILD_ABS)/test
+	@rm -rf $(COVERAGE_TOP_DIR) $(COVERAGE_UNIT_DATA)
 	@passed=0; failed=0; \
 	for suite in $(TEST_SUITES); do \
 	  case $$suite in \
@@ -132,6 +133,20 @@ test:
 	echo "test: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
+# Coverage of the last make test, merged and checked against the target
+COVERAGE_TOP_DIR := $(BUILD_ABS)/top/coverage
+COVERAGE_UNIT_DATA := $(BUILD_ABS)/unit_dfe/coverage.dat $(BUILD_ABS)/unit_timing/coverage.dat
+COVERAGE_TARGET := 90
+
+coverage:
+	@if [ ! -f $(COVERAGE_TOP_DIR)/tests.txt ]; then \
+	  echo "coverage: no data of an earlier make test, running it first"; \
+	  $(MAKE) --no-print-directory test || echo "coverage: make test failed, reporting the data it left"; \
+	fi
+	@python3 dv/scripts/bgt_coverage.py --tests-dir $(COVERAGE_TOP_DIR) \
+	  $(addprefix --unit-data ,$(COVERAGE_UNIT_DATA)) --exclusions dv/coverage/exclusions.txt \
+	  --cover-dir dv/cover --out $(BUILD_ABS)/coverage --target $(COVERAGE_TARGET)
+
 # SymbiYosys proofs of dv/formal, two at a time
 FORMAL_JOBS ?= 2
 
@@ -141,9 +156,10 @@ formal:
 # Mutants: every row, the rows of the unit testbenches or the top-level rows
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS ?=
-MUTANT_RUN := python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+MUTANT_RUN := COVERAGE=0 python3 dv/scripts/bgt_mutants.py run --table $(MUTANT_TABLE) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Rows of one testbench share one build, each selected at run time
+# The mutant copies are built without coverage, which only slows them.
 # The top-level copy is compiled at -O0, because its killing tests run for seconds and the build
 # dominates.
 MUTANT_SHARED := --shared --verilator-flags '' --channel-build $(BUILD_ABS)/top \
