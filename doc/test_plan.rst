@@ -336,6 +336,143 @@ exactly on a code boundary, ``Q`` at both extremes, tap terms of weight 0,
 partial weights, ties of ``rnde(I, 8)`` in COAST, both clamps of ``I`` at
 random limits, limit 0, a limit lowered under ``|I|``, and reset in traffic.
 
+Coverage
+--------
+
+The testbench that ``make test`` builds is the covered one, so CI builds it
+once. Verilator builds the top-level testbench and both unit testbenches with
+``--coverage-line`` and ``--coverage-user``. Each top-level test writes its own
+data file in ``BUILD_DIR/top/coverage``, and each unit testbench writes
+``coverage.dat`` in its build folder. A failing test ends in ``$fatal``, which
+exits without writing the file, so the cover modules register a DPI hook
+(``dv/cover/bgt_cover_exit.cpp``) that writes it from Verilator's exit
+callbacks. A test killed by the time-out leaves no data. ``COVERAGE=0`` builds
+without coverage, and the mutant targets set it.
+
+``make coverage`` merges the data of the last ``make test`` with
+``verilator_coverage``, which also writes the annotated sources and an lcov
+file to ``BUILD_DIR/coverage``. It then prints the line and branch coverage of
+every RTL file, of every unit and in total against the target of 90%, and the
+hit count of every cover point. It runs ``make test`` first when there is no
+data. It fails when a test of the last run left no data file, when a line of
+the merged data cannot be parsed, when a total is below 90%, when a cover point
+is missing from the data or was never hit, and when an exclusion no longer
+reads the line it was written for.
+
+Lines and branches
+~~~~~~~~~~~~~~~~~~
+
+A line is a source line that one of Verilator's line or branch points lists as
+its statements. A branch is one arm of a decision, which Verilator counts in two
+ways, and both count here:
+
+* its branch points, for both arms of an ``if`` (the implied ``else``
+  included) and both sides of ``?:``,
+* its line points filed under ``if``, ``elsif``, ``else`` and ``case``, which
+  it makes for the arms of some ``if`` chains (the reset arm of a flop, for
+  example) and for every case item, ``default`` included.
+
+Both figures are taken over every instance and both kinds of testbench. A line
+or branch is hit when any instance reached it in any test, so a line reached in
+pair 0 alone counts as covered. The testbenches, the model and the cover modules
+get no line points (``dv/coverage/bgt_coverage.vlt``).
+
+``dv/coverage/exclusions.txt`` lists every excluded file or line range with the
+text of its first line and the reason. Only code that cannot be reached by
+design is excluded. The bound checkers are excluded as a whole, because they
+hold assertions and are not synthesized.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover modules in ``dv/cover`` are bound to the RTL units and have their
+own file lists (``bgt_cover.f`` for the top level, ``bgt_cover_dfe.f`` and
+``bgt_cover_timing.f`` for the unit testbenches). Hits are added up over the
+instances and the testbenches. Every point must be hit at least once.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Module, bound to
+     - Cover points
+     - Event
+   * - ``bgt_ffe_cover``, ``bgt_ffe``
+     - ``ffe_sat_high``, ``ffe_sat_low``
+     - FFE output saturated at the upper and at the lower rail
+   * - ``bgt_ffe_cover``
+     - ``ffe_clamp``
+     - an FFE or gain-trim update clamped
+   * - ``bgt_dfe_cover``, ``bgt_dfe_slicer``
+     - ``sum_sat_high``, ``sum_sat_low``
+     - canceller sum ``y`` saturated at the upper and at the lower rail
+   * - ``bgt_dfe_cover``
+     - ``dfe_clamp``
+     - a DFE update clamped
+   * - ``bgt_dfe_cover``
+     - ``training_set``, ``pam5_set``
+     - slicer on the training and on the PAM5 symbol set
+   * - ``bgt_pair_cover``, ``bgt_pair``
+     - ``echo_clamp``, ``next_clamp``
+     - an echo or NEXT update clamped
+   * - ``bgt_pair_cover``
+     - ``illegal_tx_code``
+     - an illegal TX code replaced by 0
+   * - ``bgt_pair_cover``
+     - ``deskew_cg.delay.value[0]`` to ``[8]``
+     - every deskew value
+   * - ``bgt_bank_cover``, ``bgt_coef_bank`` and ``bgt_cancel_bank``
+     - ``load_clamp``
+     - an APB load clamped to the coefficient range
+   * - ``bgt_bank_cover``
+     - ``load_with_update``
+     - an APB load of a tap in the cycle in which the LMS engine updates it
+   * - ``bgt_seq_cover``, ``bgt_seq``
+     - ``phase_cg.leader``, ``phase_cg.follower``
+     - all twelve phase changes for each role
+   * - ``bgt_seq_cover``
+     - ``step_cg.started.step[0]`` to ``[15]``
+     - every schedule step started
+   * - ``bgt_seq_cover``
+     - ``step_cg.follower_silent``, ``follower_training``, ``leader_training``
+     - every step of the reset schedule followed by the next one in the same
+       phase (0 to 2, 3 to 7 and 8 to 14)
+   * - ``bgt_seq_cover``
+     - ``status_ok``, ``status_not_ok``
+     - Loc_rcvr_status going OK and going NOT_OK
+   * - ``bgt_seq_cover``
+     - ``maxwait_expiry``, ``retrain_command``, ``retrain_counted``
+     - a maxwait expiry, a RETRAIN write and a counted retrain
+   * - ``bgt_seq_cover``
+     - ``holdoff_start``, ``overload_counted``
+     - an overload hold-off starting and an overload counted
+   * - ``bgt_seq_cover``
+     - ``agc_mode_cg.mode``
+     - every gain loop mode
+   * - ``bgt_timing_cover``, ``bgt_timing``
+     - ``timing_mode_cg.mode``
+     - every timing loop mode
+   * - ``bgt_timing_cover``
+     - ``wrap_phase_forward``, ``wrap_phase_backward``
+     - ``PHI`` wrapping forward and backward through 0
+   * - ``bgt_timing_cover``
+     - ``wrap_exact_forward``, ``wrap_exact_backward``
+     - a forward wrap that lands on exactly 0 and a backward wrap that leaves
+       exactly 0, at the boundary of the clock cycle
+   * - ``bgt_timing_cover``
+     - ``slip_forward``, ``slip_backward``, ``command_limit``,
+       ``frequency_clamp``
+     - command slips both ways, a command limit and a frequency clamp
+   * - ``bgt_regs_cover``, ``bgt_apb_regs``
+     - ``error_unmapped_read``, ``error_unmapped_write``,
+       ``error_read_only_write``, ``error_partial_strobe``,
+       ``error_coef_address``
+     - each PSLVERR case: an unmapped read and write, a write to a read-only
+       register, a write with a strobe bit low and READ or LOAD with an
+       invalid COEF_ADDR
+   * - ``bgt_regs_cover``
+     - ``wait_coef_rdata``, ``wait_coef_command``
+     - a COEF_RDATA read and a COEF_CMD write held while BUSY
+
 Formal proofs
 -------------
 

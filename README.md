@@ -88,7 +88,8 @@ with the ihp-sg13g2 platform.
 
 | Command | What it does |
 |---|---|
-| `make test` | unit and top-level tests against the reference model |
+| `make test` | unit and top-level tests against the reference model, on testbenches built with coverage |
+| `make coverage` | line and branch coverage of the RTL over the last `make test` (which it runs first if it has no data) against 90%, and the hit count of every cover point, as described in the test plan |
 | `make lint` | Verilator `-Wall` and slang on the whole design and every unit |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the deskew, phase command, event counter, APB slave and DFE lookahead |
@@ -98,8 +99,8 @@ with the ihp-sg13g2 platform.
 | `make mutants_unit`, `make mutants_top` | only the mutants caught by a unit testbench, or only those caught by a top-level test |
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
-runs `make lint elab formal test mutants`, so every row of the mutant table,
-the two eqy proofs included, runs in CI. On 2 cores of a shared machine
+runs `make lint elab formal test coverage mutants`, so every row of the mutant
+table, the two eqy proofs included, runs in CI. On 2 cores of a shared machine
 `make lint elab formal test mutants_unit` took 48 minutes, of which the
 top-level tests took 26 and their testbench build 12.
 
@@ -180,7 +181,8 @@ known issues).
 | `rtl/` | one folder per unit with its `.f` lists, `rtl/top/bgt_top.f` for the whole design |
 | `dv/model/` | fixed-point reference model and port-level scoreboard |
 | `dv/tb/`, `dv/tests/` | testbench with the cable channel, the loop-timed AFE and ADC, DAC, link partner, PHY-control model and APB host, and the top-level tests |
-| `dv/scripts/` | channel generator, double-precision MMSE and LMS models (NumPy, SciPy), test runner, mutant script |
+| `dv/scripts/` | channel generator, double-precision MMSE and LMS models (NumPy, SciPy), test runner, mutant script, coverage report |
+| `dv/cover/`, `dv/coverage/` | cover modules bound to the RTL units with their file lists, the coverage configuration and the exclusions |
 | `dv/unit/dfe/`, `dv/unit/timing/` | unit testbenches of the DFE lookahead and of the timing loop |
 | `dv/mutants/` | the table of deliberate test bugs and a wrapper for one of its eqy proofs |
 | `doc/` | specification, interface, test plan, design review |
