@@ -94,6 +94,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def figure(hit, total):
+    return f"{hit:>6d}/{total:<6d}{percent(hit, total):6.1f}%"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Merge the coverage data of the last make test and report it")
     parser.add_argument("--tests-dir", required=True, help="coverage folder of the top-level tests")
@@ -206,7 +210,7 @@ def main():
 
     # Print the figures of each file and unit
     files_seen = sorted({key[0] for key in lines} | {key[0] for key in branches})
-    print(f"{'File':44s} {'Lines':>18s} {'Branches':>18s}")
+    print(f"{'File':44s} {'Lines':>20s} {'Branches':>20s}")
     units = {}
     for path in files_seen:
         line_hit = sum(1 for key, hit in lines.items() if key[0] == path and hit)
@@ -219,12 +223,14 @@ def main():
             totals[index] += value
         below = " below target" if percent(line_hit, line_total) < args.target or \
             percent(branch_hit, branch_total) < args.target else ""
-        print(f"{path:44s} {line_hit:5d}/{line_total:<5d} {percent(line_hit, line_total):5.1f}%"
-              f" {branch_hit:5d}/{branch_total:<5d} {percent(branch_hit, branch_total):5.1f}%{below}")
-    print(f"{'Unit':44s} {'Lines':>18s} {'Branches':>18s}")
+        print(f"{path:44s} {figure(line_hit, line_total)} {figure(branch_hit, branch_total)}{below}")
+    print(f"{'Unit':44s} {'Lines':>20s} {'Branches':>20s}")
     for unit, (line_hit, line_total, branch_hit, branch_total) in sorted(units.items()):
-        print(f"{'rtl/' + unit:44s} {line_hit:5d}/{line_total:<5d} {percent(line_hit, line_total):5.1f}%"
-              f" {branch_hit:5d}/{branch_total:<5d} {percent(branch_hit, branch_total):5.1f}%")
+        print(f"{'rtl/' + unit:44s} {figure(line_hit, line_total)} {figure(branch_hit, branch_total)}")
+
+    # List the branches never taken, for a look at the annotated sources
+    for path, line, column, comment in sorted(key for key, hit in branches.items() if not hit):
+        print(f"missed branch {path}:{line}.{column} {comment}")
 
     # Check the totals against the target
     line_hit = sum(1 for hit in lines.values() if hit)
