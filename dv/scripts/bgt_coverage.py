@@ -229,8 +229,20 @@ def main():
         print(f"{'rtl/' + unit:44s} {figure(line_hit, line_total)} {figure(branch_hit, branch_total)}")
 
     # List the branches never taken, for a look at the annotated sources
+    # Verilator 5.052 never counts an arm that ends in a return, so such an arm is marked here and
+    # still counts as missed.
+    returns = 0
     for path, line, column, comment in sorted(key for key, hit in branches.items() if not hit):
-        print(f"missed branch {path}:{line}.{column} {comment}")
+        with open(os.path.join(REPO, path)) as source:
+            text = source.read().splitlines()
+        arm = " ".join(text[line - 1:line + 1])
+        note = ""
+        if re.search(r"\breturn\b", arm):
+            note = ", arm returns"
+            returns += 1
+        print(f"missed branch {path}:{line}.{column} {comment}{note}")
+    if returns:
+        print(f"coverage: {returns} missed branches end in a return, which Verilator 5.052 never counts")
 
     # Check the totals against the target
     line_hit = sum(1 for hit in lines.values() if hit)
