@@ -473,6 +473,40 @@ instances and the testbenches. Every point must be hit at least once.
      - ``wait_coef_rdata``, ``wait_coef_command``
      - a COEF_RDATA read and a COEF_CMD write held while BUSY
 
+Cost of coverage
+~~~~~~~~~~~~~~~~
+
+Both top-level testbenches below were built at the same time with 2 build jobs
+each, on a machine that ran a load of 23 to 28 on 8 cores, so the wall times
+say little. The build is dominated by the object that holds the test tasks
+(``Vbgt_tb_top___024root__0.cpp``), which has no coverage points, and its
+compile time did not change. Verilator's own conversion took four times longer.
+The six tests were run side by side on the two builds, one job each, with the
+same channel files.
+
+.. list-table:: Cost of the covered build
+   :header-rows: 1
+
+   * - Build or run
+     - Without coverage
+     - With coverage
+   * - Top-level testbench build, wall time
+     - 3,738 s
+     - 3,155 s
+   * - Compile of the test-task object, compiler CPU time
+     - 15.1 min
+     - 14.4 min
+   * - Verilator conversion, wall time
+     - 63 s
+     - 252 s
+   * - Generated C++
+     - 116 files, 80.4 MB
+     - 198 files, 101.7 MB
+   * - ``ideal_0m``, ``snr_50m``, ``echo_cancel_0m``, ``coef_access``,
+       ``reg_map``, ``drift_echo``
+     - 272 s
+     - 317 s (16% more, 10% to 27% per test)
+
 Formal proofs
 -------------
 
