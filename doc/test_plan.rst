@@ -507,6 +507,68 @@ same channel files.
      - 272 s
      - 317 s (16% more, 10% to 27% per test)
 
+The whole covered suite took 8,297 s of test time on 3 test jobs (2,822 s of
+``make test`` wall time) under the same load. The 64 tests that
+``dv/tests/bgt_test_times.txt`` also lists took 5,912 s, against 3,085 s there
+on a less loaded machine, so most of that difference is load.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from one ``make test`` and ``make coverage`` run of the
+current design (405 checks passed, 17 known failures, every test wrote its
+data). ``make coverage`` passed all 113 of its checks, and every cover point
+was hit.
+
+.. list-table:: Coverage per unit (``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``agc``
+     - 80 of 80
+     - 36 of 37
+   * - ``common``
+     - 44 of 44
+     - 18 of 18
+   * - ``dfe``
+     - 108 of 118
+     - 35 of 45
+   * - ``echo``
+     - 54 of 61
+     - 20 of 25
+   * - ``ffe``
+     - 117 of 117
+     - 38 of 38
+   * - ``regs``
+     - 361 of 361
+     - 202 of 202
+   * - ``seq``
+     - 158 of 158
+     - 71 of 74
+   * - ``timing``
+     - 138 of 140
+     - 45 of 47
+   * - ``top``
+     - 38 of 38
+     - 11 of 11
+   * - ``txhist``
+     - 27 of 32
+     - 6 of 11
+   * - Total
+     - 1,125 of 1,149 (97.9%)
+     - 482 of 508 (94.9%)
+
+Of the 26 missed branches, 22 are arms that end in a ``return`` in the
+functions of ``bgt_dfe_lms``, ``bgt_dfe_slicer``, ``bgt_cancel_lms``,
+``bgt_timing`` and ``bgt_tx_history``. The tests run those functions, but
+Verilator 5.052 never counts such an arm (a small case with a ``return`` in each arm
+reads 0 in every arm), so they stay in the figures as missed. The other four
+are the hold of a saturating counter at its maximum: the AGC rail run, the
+step timer and the minwait and maxwait timers. Nothing but the checkers is
+excluded.
+
 Formal proofs
 -------------
 

@@ -117,6 +117,7 @@ The figures come from one `make test` run of the current design (seeds of
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Slicer SNR at 0 m with ideal coefficients, against the double model | within 0.5 dB | -0.21 to -0.05 dB (39.3 to 39.9 dB) | `make test` (`snr_0m`) |
+| Line and branch coverage of the RTL, checkers excluded, and the test plan's cover points | 90% each, every point hit | 97.9% of lines, 94.9% of branches, every point hit | `make coverage` |
 | Slicer SNR at 50 m, the same | within 0.5 dB | -0.17 to +0.08 dB (30.2 to 31.1 dB) | `make test` (`snr_50m`) |
 | Slicer SNR at 100 m, the same | within 0.5 dB | -0.09 to +0.05 dB (23.0 to 23.4 dB) | `make test` (`snr_100m`) |
 | Residual echo plus NEXT at 0 m, ideal coefficients, ADC quantization excluded | 45 dB below input | 53.8 to 55.8 dB (45.4 to 45.5 dB with ADC quantization counted) | `make test` (`echo_cancel_0m`) |
@@ -214,4 +215,5 @@ known issues).
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
 | The reset values of the gain-loop band and the status thresholds are first estimates | they are registers; they have been checked on the leader at 0 and 50 m, the follower at 50 m and in the double-precision model |
+| Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed; writing a result variable in those functions and returning it once would make them count |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
