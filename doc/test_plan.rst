@@ -680,6 +680,239 @@ that forms ``D`` (``settings_change``), AFE loads on a running loop and on
 cleared registers (``load_pipeline``), and TIMING_PAIRS changed in traffic
 (``mask_change``).
 
+Coverage
+--------
+
+The testbench that ``make test`` builds is the covered one, so CI builds it
+once. Verilator builds the top-level testbench and both unit testbenches with
+``--coverage-line`` and ``--coverage-user``. Each top-level test writes its own
+data file in ``BUILD_DIR/top/coverage``, and each unit testbench writes
+``coverage.dat`` in its build folder. A failing test ends in ``$fatal``, which
+exits without writing the file, so the cover modules register a DPI hook
+(``dv/cover/bgt_cover_exit.cpp``) that writes it from Verilator's exit
+callbacks. A test killed by the time-out leaves no data. ``COVERAGE=0`` builds
+without coverage, and the mutant targets set it.
+
+``make coverage`` merges the data of the last ``make test`` with
+``verilator_coverage``, which also writes the annotated sources and an lcov
+file to ``BUILD_DIR/coverage``. It then prints the line and branch coverage of
+every RTL file, of every unit and in total against the target of 90%, and the
+hit count of every cover point. It runs ``make test`` first when there is no
+data. It fails when a test of the last run left no data file, when a line of
+the merged data cannot be parsed, when a total is below 90%, when a cover point
+is missing from the data or was never hit, and when an exclusion no longer
+reads the line it was written for.
+
+Lines and branches
+~~~~~~~~~~~~~~~~~~
+
+A line is a source line that one of Verilator's line or branch points lists as
+its statements. A branch is one arm of a decision, which Verilator counts in two
+ways, and both count here:
+
+* its branch points, for both arms of an ``if`` (the implied ``else``
+  included) and both sides of ``?:``,
+* its line points filed under ``if``, ``elsif``, ``else`` and ``case``, which
+  it makes for the arms of some ``if`` chains (the reset arm of a flop, for
+  example) and for every case item, ``default`` included.
+
+Both figures are taken over every instance and both kinds of testbench. A line
+or branch is hit when any instance reached it in any test, so a line reached in
+pair 0 alone counts as covered. The testbenches, the model and the cover modules
+get no line points (``dv/coverage/bgt_coverage.vlt``).
+
+``dv/coverage/exclusions.txt`` lists every excluded file or line range with the
+text of its first line and the reason. Only code that cannot be reached by
+design is excluded. The bound checkers are excluded as a whole, because they
+hold assertions and are not synthesized.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover modules in ``dv/cover`` are bound to the RTL units and have their
+own file lists (``bgt_cover.f`` for the top level, ``bgt_cover_dfe.f`` and
+``bgt_cover_timing.f`` for the unit testbenches). Hits are added up over the
+instances and the testbenches. Every point must be hit at least once.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Module, bound to
+     - Cover points
+     - Event
+   * - ``bgt_ffe_cover``, ``bgt_ffe``
+     - ``ffe_sat_high``, ``ffe_sat_low``
+     - FFE output saturated at the upper and at the lower rail
+   * - ``bgt_ffe_cover``
+     - ``ffe_clamp``
+     - an FFE or gain-trim update clamped
+   * - ``bgt_dfe_cover``, ``bgt_dfe_slicer``
+     - ``sum_sat_high``, ``sum_sat_low``
+     - canceller sum ``y`` saturated at the upper and at the lower rail
+   * - ``bgt_dfe_cover``
+     - ``dfe_clamp``
+     - a DFE update clamped
+   * - ``bgt_dfe_cover``
+     - ``training_set``, ``pam5_set``
+     - slicer on the training and on the PAM5 symbol set
+   * - ``bgt_pair_cover``, ``bgt_pair``
+     - ``echo_clamp``, ``next_clamp``
+     - an echo or NEXT update clamped
+   * - ``bgt_pair_cover``
+     - ``illegal_tx_code``
+     - an illegal TX code replaced by 0
+   * - ``bgt_pair_cover``
+     - ``deskew_cg.delay.value[0]`` to ``[8]``
+     - every deskew value
+   * - ``bgt_bank_cover``, ``bgt_coef_bank`` and ``bgt_cancel_bank``
+     - ``load_clamp``
+     - an APB load clamped to the coefficient range
+   * - ``bgt_bank_cover``
+     - ``load_with_update``
+     - an APB load of a tap in the cycle in which the LMS engine updates it
+   * - ``bgt_seq_cover``, ``bgt_seq``
+     - ``phase_cg.leader``, ``phase_cg.follower``
+     - all twelve phase changes for each role
+   * - ``bgt_seq_cover``
+     - ``step_cg.started.step[0]`` to ``[15]``
+     - every schedule step started
+   * - ``bgt_seq_cover``
+     - ``step_cg.follower_silent``, ``follower_training``, ``leader_training``
+     - every step of the reset schedule followed by the next one in the same
+       phase (0 to 2, 3 to 7 and 8 to 14)
+   * - ``bgt_seq_cover``
+     - ``status_ok``, ``status_not_ok``
+     - Loc_rcvr_status going OK and going NOT_OK
+   * - ``bgt_seq_cover``
+     - ``maxwait_expiry``, ``retrain_command``, ``retrain_counted``
+     - a maxwait expiry, a RETRAIN write and a counted retrain
+   * - ``bgt_seq_cover``
+     - ``holdoff_start``, ``overload_counted``
+     - an overload hold-off starting and an overload counted
+   * - ``bgt_seq_cover``
+     - ``agc_mode_cg.mode``
+     - every gain loop mode
+   * - ``bgt_timing_cover``, ``bgt_timing``
+     - ``timing_mode_cg.mode``
+     - every timing loop mode
+   * - ``bgt_timing_cover``
+     - ``wrap_phase_forward``, ``wrap_phase_backward``
+     - ``PHI`` wrapping forward and backward through 0
+   * - ``bgt_timing_cover``
+     - ``wrap_exact_forward``, ``wrap_exact_backward``
+     - a forward wrap that lands on exactly 0 and a backward wrap that leaves
+       exactly 0, at the boundary of the clock cycle
+   * - ``bgt_timing_cover``
+     - ``slip_forward``, ``slip_backward``, ``command_limit``,
+       ``frequency_clamp``
+     - command slips both ways, a command limit and a frequency clamp
+   * - ``bgt_regs_cover``, ``bgt_apb_regs``
+     - ``error_unmapped_read``, ``error_unmapped_write``,
+       ``error_read_only_write``, ``error_partial_strobe``,
+       ``error_coef_address``
+     - each PSLVERR case: an unmapped read and write, a write to a read-only
+       register, a write with a strobe bit low and READ or LOAD with an
+       invalid COEF_ADDR
+   * - ``bgt_regs_cover``
+     - ``wait_coef_rdata``, ``wait_coef_command``
+     - a COEF_RDATA read and a COEF_CMD write held while BUSY
+
+Cost of coverage
+~~~~~~~~~~~~~~~~
+
+Both top-level testbenches below were built at the same time with 2 build jobs
+each, on a machine that ran a load of 23 to 28 on 8 cores, so the wall times
+say little. The build is dominated by the object that holds the test tasks
+(``Vbgt_tb_top___024root__0.cpp``), which has no coverage points, and its
+compile time did not change. Verilator's own conversion took four times longer.
+The six tests were run side by side on the two builds, one job each, with the
+same channel files.
+
+.. list-table:: Cost of the covered build
+   :header-rows: 1
+
+   * - Build or run
+     - Without coverage
+     - With coverage
+   * - Top-level testbench build, wall time
+     - 3,738 s
+     - 3,155 s
+   * - Compile of the test-task object, compiler CPU time
+     - 15.1 min
+     - 14.4 min
+   * - Verilator conversion, wall time
+     - 63 s
+     - 252 s
+   * - Generated C++
+     - 116 files, 80.4 MB
+     - 198 files, 101.7 MB
+   * - ``ideal_0m``, ``snr_50m``, ``echo_cancel_0m``, ``coef_access``,
+       ``reg_map``, ``drift_echo``
+     - 272 s
+     - 317 s (16% more, 10% to 27% per test)
+
+The whole covered suite took 8,297 s of test time on 3 test jobs (2,822 s of
+``make test`` wall time) under the same load. The 64 tests that
+``dv/tests/bgt_test_times.txt`` also lists took 5,912 s, against 3,085 s there
+on a less loaded machine, so most of that difference is load.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from one ``make test`` and ``make coverage`` run of the
+current design (405 checks passed, 17 known failures, every test wrote its
+data). ``make coverage`` passed all 113 of its checks, and every cover point
+was hit.
+
+.. list-table:: Coverage per unit (``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``agc``
+     - 80 of 80
+     - 36 of 37
+   * - ``common``
+     - 44 of 44
+     - 18 of 18
+   * - ``dfe``
+     - 108 of 118
+     - 35 of 45
+   * - ``echo``
+     - 54 of 61
+     - 20 of 25
+   * - ``ffe``
+     - 117 of 117
+     - 38 of 38
+   * - ``regs``
+     - 361 of 361
+     - 202 of 202
+   * - ``seq``
+     - 158 of 158
+     - 71 of 74
+   * - ``timing``
+     - 138 of 140
+     - 45 of 47
+   * - ``top``
+     - 38 of 38
+     - 11 of 11
+   * - ``txhist``
+     - 27 of 32
+     - 6 of 11
+   * - Total
+     - 1,125 of 1,149 (97.9%)
+     - 482 of 508 (94.9%)
+
+Of the 26 missed branches, 22 are arms that end in a ``return`` in the
+functions of ``bgt_dfe_lms``, ``bgt_dfe_slicer``, ``bgt_cancel_lms``,
+``bgt_timing`` and ``bgt_tx_history``. The tests run those functions, but
+Verilator 5.052 never counts such an arm (a small case with a ``return`` in each arm
+reads 0 in every arm), so they stay in the figures as missed. The other four
+are the hold of a saturating counter at its maximum: the AGC rail run, the
+step timer and the minwait and maxwait timers. Nothing but the checkers is
+excluded.
+
 Formal proofs
 -------------
 
