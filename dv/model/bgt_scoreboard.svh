@@ -109,19 +109,19 @@ class bgt_scoreboard;
       $display("%s: error limit reached, further errors are only counted", instance_name);
   endfunction
 
-  function void check_bit(string what, bit expected, bit seen);
+  virtual function void check_bit(string what, bit expected, bit seen);
     checks++;
     if (verbose >= 3) note(3, $sformatf("%s %0d", what, seen));
     if (seen != expected) fail($sformatf("%s expected %0d, seen %0d", what, expected, seen));
   endfunction
 
-  function void check_int(string what, int expected, int seen);
+  virtual function void check_int(string what, int expected, int seen);
     checks++;
     if (verbose >= 3) note(3, $sformatf("%s %0d", what, seen));
     if (seen != expected) fail($sformatf("%s expected %0d, seen %0d", what, expected, seen));
   endfunction
 
-  function void check_hex(string what, int unsigned expected, int unsigned seen);
+  virtual function void check_hex(string what, int unsigned expected, int unsigned seen);
     checks++;
     if (verbose >= 3) note(3, $sformatf("%s 0x%08h", what, seen));
     if (seen != expected) fail($sformatf("%s expected 0x%08h, seen 0x%08h", what, expected, seen));
@@ -133,7 +133,7 @@ class bgt_scoreboard;
   endfunction
 
   // One clock cycle of port values
-  function void sample (bgt_port_sample_t s);
+  virtual function void sample (bgt_port_sample_t s);
     sample_index++;
 
     // Follow the reset and its two-edge release

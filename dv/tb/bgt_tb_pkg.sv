@@ -278,5 +278,6 @@ package bgt_tb_pkg;
   `include "bgt_tb_coef_file.svh"
   `include "bgt_tb_apb_host.svh"
   `include "bgt_tb_env.svh"
+  `include "bgt_tb_port_record.svh"
 
 endpackage

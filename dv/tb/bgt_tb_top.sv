@@ -12,6 +12,8 @@ module bgt_tb_top;
 
   bgt_tb_if tb_if (.clk(clk));
 
+  bgt_tb_port_record recorder;
+
   bgt_top u_dut (
       .clk                    (clk),
       .rst_n                  (tb_if.rst_n),
@@ -47,6 +49,7 @@ module bgt_tb_top;
     longint watchdog;
     real partner_ppm;
     int afe_delay;
+    string record_file;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -55,6 +58,13 @@ module bgt_tb_top;
 
     env = new(tb_if, test_name, seed);
     env.channel_dir = channel_dir;
+
+    // Record the port traffic for the netlist replay
+    if ($value$plusargs("PORT_RECORD=%s", record_file)) begin
+      recorder = new(tb_if, record_file, 2 * CLOCK_HALF_PERIOD);
+      env.scoreboard = recorder;
+    end
+
     env.long_run = $test$plusargs("LONG");
     if ($value$plusargs("WATCHDOG=%d", watchdog)) env.watchdog_cycles = watchdog;
     if ($value$plusargs("PARTNER_PPM=%f", partner_ppm))
@@ -69,5 +79,7 @@ module bgt_tb_top;
     bgt_tests_pkg::run_test(env, test_name);
     env.finish();
   end
+
+  final if (recorder != null) recorder.close();
 
 endmodule
