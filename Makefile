@@ -56,7 +56,7 @@ SYN_NETLISTS = $(foreach block,$(SYN_BLOCKS),$(call syn_netlist,$(block)))
 SYN_SLOW_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYN_LEFS = $(addprefix $(FLOW_HOME)/platforms/ihp-sg13g2/lef/,sg13g2_tech.lef sg13g2_stdcell.lef)
 
-.PHONY: all lint elab test formal mutants mutants_unit mutants_top synth clean
+.PHONY: all lint elab test formal mutants mutants_unit mutants_top synth gate_netlists gate_sim gate_reset clean
 
 all: lint elab test
 
@@ -184,6 +184,61 @@ $(SYN_WORK)/%.done: $(shell find rtl syn -type f)
 	@test -s $(call syn_netlist,$*) || { echo "synth: $* wrote no netlist"; exit 1; }
 	@echo "synth: $* done"
 	@touch $@
+
+# Gate-level checks of the make synth netlists in Icarus
+GATE_WORK := $(BUILD_ABS)/gate
+GATE_TEST ?= smoke
+GATE_SEED ?= 1
+GATE_DV_BUILD ?= $(GATE_WORK)/dv
+GATE_CHANNEL_DIR ?= $(GATE_DV_BUILD)/channels
+GATE_BUILD_JOBS ?= 2
+GATE_TRACE := $(GATE_WORK)/$(GATE_TEST).trace
+GATE_CELLS := $(addprefix $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/,sg13g2_stdcell.v sg13g2_udp.v)
+GATE_TIME := /usr/bin/time -f '%e s, peak %M kB'
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+# Compile a testbench of dv/gate with the joined netlists
+# The cell models' specify blocks are left out, so the netlist runs with zero delay.
+gate_compile = echo "gate: compiling $(1) with the $(words $(SYN_NETLISTS)) netlists of $(SYN_WORK)"; \
+  $(GATE_TIME) -o $(GATE_WORK)/$(1).compile.time $(IVERILOG) -g2012 -gno-specify -s $(1) \
+    -o $(GATE_WORK)/$(1).vvp dv/gate/$(1).v $(GATE_CELLS) $(SYN_NETLISTS) \
+    > $(GATE_WORK)/$(1).compile.log 2>&1 \
+  || { grep -v '^.*sorry: ifnone' $(GATE_WORK)/$(1).compile.log | tail -n 20; echo "gate: compile of $(1) failed"; exit 1; }; \
+  echo "gate: compiled $(1) in $$(tail -n 1 $(GATE_WORK)/$(1).compile.time)"
+
+# Run a compiled testbench and look for its PASSED line
+gate_run = echo "gate: running $(1), log $(GATE_WORK)/$(1).log"; \
+  $(GATE_TIME) -o $(GATE_WORK)/$(1).run.time $(VVP) -n $(GATE_WORK)/$(1).vvp $(2) 2>&1 \
+    | tee $(GATE_WORK)/$(1).log; \
+  echo "gate: $(1) ran in $$(tail -n 1 $(GATE_WORK)/$(1).run.time)"; \
+  grep -q '^$(3): PASSED' $(GATE_WORK)/$(1).log || { echo "gate: $(1) FAILED"; exit 1; }; \
+  echo "gate: $(1) PASSED"
+
+gate_netlists:
+	@for file in $(SYN_NETLISTS) $(GATE_CELLS); do \
+	  test -s $$file || { echo "gate: $$file is missing (run make synth for the netlists)"; exit 1; }; \
+	done
+	@mkdir -p $(GATE_WORK)
+
+# Record one RTL test with the model's expected outputs, then replay it into the netlists
+gate_sim: gate_netlists
+	@$(MAKE) --no-print-directory -C dv build BUILD_DIR=$(GATE_DV_BUILD) BUILD_JOBS=$(GATE_BUILD_JOBS)
+	@echo "gate: recording $(GATE_TEST) seed $(GATE_SEED) into $(GATE_TRACE)"
+	@rm -f $(GATE_TRACE)
+	@$(GATE_DV_BUILD)/obj/Vbgt_tb_top +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) +verilator+seed+$(GATE_SEED) \
+	  +verilator+rand+reset+2 +CHANNEL_DIR=$(GATE_CHANNEL_DIR) +PORT_RECORD=$(GATE_TRACE) \
+	  > $(GATE_WORK)/record.log 2>&1; \
+	grep -q 'TEST $(GATE_TEST) PASSED' $(GATE_WORK)/record.log \
+	  || { tail -n 20 $(GATE_WORK)/record.log; echo "gate: the RTL run of $(GATE_TEST) failed, so there is no trace"; exit 1; }
+	@echo "gate: $$(tail -n 1 $(GATE_TRACE) | awk '{print $$2}') cycles recorded"
+	@$(call gate_compile,bgt_gate_replay)
+	@$(call gate_run,bgt_gate_replay,+TRACE=$(GATE_TRACE),replay)
+
+# Reset the netlists from an all-X start and check every output
+gate_reset: gate_netlists
+	@$(call gate_compile,bgt_gate_reset)
+	@$(call gate_run,bgt_gate_reset,,reset)
 
 clean:
 	rm -rf $(BUILD_ABS)

@@ -1,0 +1,191 @@
+// Netlist reset from unknown state
+
+`timescale 1ns / 1ps
+
+module bgt_gate_reset;
+
+  localparam NUM_PAIRS = 4;
+  localparam LANES = 2;
+  localparam ADC_W = 10;
+  localparam CODE_W = 3;
+  localparam DAC_W = 10;
+  localparam SOFT_W = 12;
+  localparam AFE_PHASE_W = 7;
+  localparam AFE_GAIN_W = 6;
+  localparam SYMBOLS = NUM_PAIRS * LANES;
+  localparam HALF_PERIOD = 8;
+  localparam RESET_CYCLES = 5;
+  localparam AFE_PHASE_RESET = 0;
+  localparam AFE_GAIN_RESET = 32;
+  localparam PHASE_DATA = 3;
+  localparam PRINT_LIMIT = 40;
+
+  // Cycles checked after the release, past the rise of the RX valid in cycle 10
+  localparam CHECK_CYCLES = 32;
+
+  reg clk = 1'b0;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // Ports
+  reg rst_n;
+  reg [SYMBOLS*ADC_W-1:0] adc_dsp_sample;
+  reg [SYMBOLS*CODE_W-1:0] pcs_dsp_tx_code;
+  reg [2:0] ctl_dsp_phase;
+  reg ctl_dsp_role;
+  reg psel;
+  reg penable;
+  reg pwrite;
+  reg [11:0] paddr;
+  reg [31:0] pwdata;
+  reg [3:0] pstrb;
+  reg [2:0] pprot;
+  wire [SYMBOLS*DAC_W-1:0] dsp_dac_word;
+  wire [SYMBOLS*SOFT_W-1:0] dsp_dec_soft;
+  wire [SYMBOLS*CODE_W-1:0] dsp_dec_symbol;
+  wire dsp_dec_valid;
+  wire [AFE_PHASE_W-1:0] dsp_afe_phase;
+  wire [AFE_GAIN_W-1:0] dsp_afe_gain;
+  wire dsp_ctl_loc_rcvr_status;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+
+  bgt_top u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .adc_dsp_sample         (adc_dsp_sample),
+      .pcs_dsp_tx_code        (pcs_dsp_tx_code),
+      .dsp_dac_word           (dsp_dac_word),
+      .dsp_dec_soft           (dsp_dec_soft),
+      .dsp_dec_symbol         (dsp_dec_symbol),
+      .dsp_dec_valid          (dsp_dec_valid),
+      .dsp_afe_phase          (dsp_afe_phase),
+      .dsp_afe_gain           (dsp_afe_gain),
+      .ctl_dsp_role           (ctl_dsp_role),
+      .ctl_dsp_phase          (ctl_dsp_phase),
+      .dsp_ctl_loc_rcvr_status(dsp_ctl_loc_rcvr_status),
+      .psel                   (psel),
+      .penable                (penable),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
+      .pwdata                 (pwdata),
+      .pstrb                  (pstrb),
+      .pprot                  (pprot),
+      .prdata                 (prdata),
+      .pready                 (pready),
+      .pslverr                (pslverr)
+  );
+
+  integer edges;
+  integer cycle;
+  integer failures;
+
+  task fail;
+    input [8*24-1:0] name;
+    input [SYMBOLS*SOFT_W-1:0] seen;
+    input [8*16-1:0] rule;
+    begin
+      failures = failures + 1;
+      if (failures <= PRINT_LIMIT)
+        $display("reset: FAIL %0s cycle %0d: %0s is %h", rule, cycle, name, seen);
+    end
+  endtask
+
+  // Flag an output with an X or Z bit
+  task known;
+    input [8*24-1:0] name;
+    input [SYMBOLS*SOFT_W-1:0] seen;
+    begin
+      if (^seen === 1'bx) fail(name, seen, "unknown");
+    end
+  endtask
+
+  task value;
+    input [8*24-1:0] name;
+    input [SYMBOLS*SOFT_W-1:0] seen;
+    input [SYMBOLS*SOFT_W-1:0] expected;
+    begin
+      if (seen !== expected) fail(name, seen, "wrong value");
+    end
+  endtask
+
+  task check_known;
+    begin
+      known("dsp_afe_phase", dsp_afe_phase);
+      known("dsp_afe_gain", dsp_afe_gain);
+      known("dsp_ctl_loc_rcvr_status", dsp_ctl_loc_rcvr_status);
+      known("prdata", prdata);
+      known("pready", pready);
+      known("pslverr", pslverr);
+      known("dsp_dec_soft", dsp_dec_soft);
+      known("dsp_dec_symbol", dsp_dec_symbol);
+      known("dsp_dec_valid", dsp_dec_valid);
+      known("dsp_dac_word", dsp_dac_word);
+    end
+  endtask
+
+  // Values held in reset
+  task check_in_reset;
+    begin
+      value("pready", pready, 0);
+      value("dsp_dec_valid", dsp_dec_valid, 0);
+      value("dsp_dec_soft", dsp_dec_soft, 0);
+      value("dsp_dec_symbol", dsp_dec_symbol, 0);
+      value("dsp_dac_word", dsp_dac_word, 0);
+      value("dsp_ctl_loc_rcvr_status", dsp_ctl_loc_rcvr_status, 0);
+      if (edges >= 2) begin
+        value("dsp_afe_phase", dsp_afe_phase, AFE_PHASE_RESET);
+        value("dsp_afe_gain", dsp_afe_gain, AFE_GAIN_RESET);
+      end
+    end
+  endtask
+
+  always @(posedge clk) edges = edges + 1;
+
+  initial begin
+    edges = 0;
+    cycle = -RESET_CYCLES;
+    failures = 0;
+
+    // Hold inputs idle and assert the reset
+    #1;
+    rst_n = 1'b0;
+    adc_dsp_sample = 0;
+    pcs_dsp_tx_code = 0;
+    ctl_dsp_phase = PHASE_DATA;
+    ctl_dsp_role = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    pprot = 0;
+    $display("reset: rst_n low for %0d cycles from unknown state", RESET_CYCLES);
+
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      check_in_reset;
+      cycle = cycle + 1;
+    end
+
+    // Release and watch every output
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    $display("reset: released, checking every output for X and Z over %0d cycles", CHECK_CYCLES);
+    for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
+      @(negedge clk);
+      check_known;
+      if (cycle % 8 == 7)
+        $display("reset: cycle %0d after the release, %0d failures", cycle, failures);
+    end
+
+    $display("reset: %0d failures", failures);
+    if (failures == 0) $display("reset: PASSED");
+    else $display("reset: FAILED");
+    $finish;
+  end
+
+endmodule
