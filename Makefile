@@ -195,21 +195,27 @@ GATE_BUILD_JOBS ?= 2
 GATE_TRACE := $(GATE_WORK)/$(GATE_TEST).trace
 GATE_CELLS := $(addprefix $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/,sg13g2_stdcell.v sg13g2_udp.v)
 GATE_TIME := /usr/bin/time -f '%e s, peak %M kB'
+GATE_MEMORY_GB ?= 8
 IVERILOG ?= iverilog
 VVP ?= vvp
 
 # Compile a testbench of dv/gate with the joined netlists
 # The cell models' specify blocks are left out, so the netlist runs with zero delay.
-gate_compile = echo "gate: compiling $(1) with the $(words $(SYN_NETLISTS)) netlists of $(SYN_WORK)"; \
-  $(GATE_TIME) -o $(GATE_WORK)/$(1).compile.time $(IVERILOG) -g2012 -gno-specify -s $(1) \
-    -o $(GATE_WORK)/$(1).vvp dv/gate/$(1).v $(GATE_CELLS) $(SYN_NETLISTS) \
-    > $(GATE_WORK)/$(1).compile.log 2>&1 \
-  || { grep -v '^.*sorry: ifnone' $(GATE_WORK)/$(1).compile.log | tail -n 20; echo "gate: compile of $(1) failed"; exit 1; }; \
+# Compile and run are capped at GATE_MEMORY_GB of virtual memory, because the
+# Icarus compile of the whole design grows past 14 GB and the machine is shared.
+gate_compile = echo "gate: compiling $(1) with the $(words $(SYN_NETLISTS)) netlists of $(SYN_WORK), limit $(GATE_MEMORY_GB) GB"; \
+  (ulimit -v $$(($(GATE_MEMORY_GB) * 1048576)); \
+   $(GATE_TIME) -o $(GATE_WORK)/$(1).compile.time $(IVERILOG) -g2012 -gno-specify -s $(1) \
+     -o $(GATE_WORK)/$(1).vvp dv/gate/$(1).v $(GATE_CELLS) $(SYN_NETLISTS) \
+     > $(GATE_WORK)/$(1).compile.log 2>&1) \
+  || { grep -v 'sorry: ifnone' $(GATE_WORK)/$(1).compile.log | tail -n 20; \
+       echo "gate: compile of $(1) failed after $$(tail -n 1 $(GATE_WORK)/$(1).compile.time)"; exit 1; }; \
   echo "gate: compiled $(1) in $$(tail -n 1 $(GATE_WORK)/$(1).compile.time)"
 
 # Run a compiled testbench and look for its PASSED line
 gate_run = echo "gate: running $(1), log $(GATE_WORK)/$(1).log"; \
-  $(GATE_TIME) -o $(GATE_WORK)/$(1).run.time $(VVP) -n $(GATE_WORK)/$(1).vvp $(2) 2>&1 \
+  (ulimit -v $$(($(GATE_MEMORY_GB) * 1048576)); \
+   $(GATE_TIME) -o $(GATE_WORK)/$(1).run.time $(VVP) -n $(GATE_WORK)/$(1).vvp $(2) 2>&1) \
     | tee $(GATE_WORK)/$(1).log; \
   echo "gate: $(1) ran in $$(tail -n 1 $(GATE_WORK)/$(1).run.time)"; \
   grep -q '^$(3): PASSED' $(GATE_WORK)/$(1).log || { echo "gate: $(1) FAILED"; exit 1; }; \
