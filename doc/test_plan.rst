@@ -440,6 +440,85 @@ selection, the chaining of the two symbols and the alignment of taps and
 decisions, and the unit testbench and the checker cover the serial sum at full
 width.
 
+Gate-level checks
+-----------------
+
+Two checks run the netlists of ``make synth`` in Icarus Verilog with the IHP
+cell models of the PDK (``sg13g2_stdcell.v`` and ``sg13g2_udp.v``, compiled
+with ``-gno-specify``, so every cell has zero delay). The six block netlists
+of ``BUILD_DIR/syn`` are compiled together as the whole design, and both
+targets stop with a message when one of them is missing. Neither target runs
+in CI.
+
+``make gate_sim`` replays one top-level test into the netlist. It builds the
+top-level testbench (in ``BUILD_DIR/gate/dv`` unless ``GATE_DV_BUILD`` names
+another build) and runs ``GATE_TEST`` (default ``smoke``, seed ``GATE_SEED``
+1) with ``+PORT_RECORD=<file>``. The recorder (``dv/tb/bgt_tb_port_record.svh``)
+then takes the scoreboard's place. It is the scoreboard with its check
+functions extended, so the run and its verdict are unchanged, and it writes
+the input ports of every cycle and, for every output bit that the scoreboard
+checks in that cycle, the value that the reference model expects. A trace is
+only taken from a run that passed. ``dv/gate/bgt_gate_replay.v`` drives the
+recorded inputs into ``bgt_top`` one cycle per line, 1 ns after the rising
+clock edge, and compares the checked bits of every output at the falling edge,
+where the scoreboard samples them. A bit that is X or Z where the model
+expects a value is a mismatch. The testbench prints the first 40 mismatches,
+a closing count and PASSED or FAILED, and the make rule prints the compile and
+run times and the peak memory.
+
+The testbench reaches the block only through its ports, and the AFE, channel
+and partner react to the block's outputs. The replay is therefore exact only
+while the netlist matches the model, which is all that the check needs,
+because any mismatch already fails it. Bits that the scoreboard does not check
+(the AFE ports before the first reset, PRDATA outside an access phase) are not
+compared.
+
+``make gate_reset`` starts the netlist with every net at X, holds ``rst_n``
+low for 5 cycles with the clock running and the inputs idle, and releases it.
+The checks follow the reset section of the specification.
+
+.. list-table:: Reset check
+   :header-rows: 1
+
+   * - Cycles
+     - Outputs
+     - Required
+   * - every cycle in reset
+     - PREADY, RX valid, soft symbols, decisions, DAC words, Loc_rcvr_status
+     - zero
+   * - in reset, from the second clock edge
+     - ``dsp_afe_phase``, ``dsp_afe_gain``
+     - 0 and 32
+   * - 32 cycles after the release
+     - every output, the APB response included
+     - no X or Z bit
+
+The AFE output registers have no reset, so they are not checked before the
+second edge.
+
+Both targets cap the compile and the run at ``GATE_MEMORY_GB`` of virtual
+memory (8 GB by default). On the netlists of ``make synth`` of the current
+design (2.1 million cells) the compile does not fit, and neither check has run
+on the whole netlist. The limit can be raised (``GATE_MEMORY_GB=24``, for
+example) on a machine that has the memory to spare.
+
+.. list-table:: Gate-level runs
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make gate_sim``
+     - ``smoke`` (seed 1) passed in the RTL and 233 cycles were recorded, then
+       the compile stopped by an allocation failure at the 8 GB limit after
+       40 s, no cycle was replayed
+   * - ``make gate_reset``
+     - compile stopped by an allocation failure at the 8 GB limit after 118 s,
+       no check ran
+
+The recorder and the replay testbench have only been run against the RTL. The
+smoke trace replayed into the RTL in Verilator gave no mismatch, and the same
+trace with one expected bit inverted gave exactly one.
+
 Mutants
 -------
 

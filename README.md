@@ -96,6 +96,8 @@ with the ihp-sg13g2 platform.
 | `make -C dv long` | the top-level tests with long traffic and the full SER run |
 | `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its check, the rows of one testbench from one shared build (`MUTANT_IDS=4,6` selects rows) |
 | `make mutants_unit`, `make mutants_top` | only the mutants caught by a unit testbench, or only those caught by a top-level test |
+| `make gate_sim` | replay of one recorded top-level test (`GATE_TEST`, default `smoke`) into the netlists of `make synth` in Icarus, not in CI |
+| `make gate_reset` | reset of the netlists of `make synth` from an all-X start in Icarus, not in CI |
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab formal test mutants`, so every row of the mutant table,
@@ -173,6 +175,11 @@ timing detector, and buffers the nets above a fanout of 16 before timing:
 loop and -0.28 ns in the FFE's gain trim, every other unit positive (see the
 known issues).
 
+The gate-level checks (`make gate_sim`, `make gate_reset`) have not passed on
+the whole netlist yet. On the netlists of `make synth` of the current design,
+the Icarus compile of `make gate_reset` stopped with an allocation failure at
+its 8 GB limit after 118 s, so neither check ran (see the known issues).
+
 ## Repository
 
 | Folder | Contents |
@@ -196,6 +203,7 @@ known issues).
 | The leader does not reach OK at 100 m, and at 50 m pair 0 still makes decision errors shortly after OK (`startup_leader_50m`, `startup_leader_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at the leader's fixed phase two nearly equal samples at pair 0's pulse peak close the eye at the start of acquisition, and an FFE adapting on such decisions falls into a state of least output power. Holding the FFE in step 12 fixed 0 m and 50 m in the double-precision model and at the top level; 100 m is still stuck in the model too. A main-tap position per pair does not help, because the starting delay moves with it. Other starts were tried in the double-precision LMS model: a starting DFE tap 1, a slower FFE step, updates on the outer decisions only and short maxwait retries left pair 0 stuck. A reset FFE with tap 5 at -0.5 brought the leader up at 100 m in the model, but at the top level it kept the follower at 50 m and near full scale in SILENT, because the timing detector's tap term starts biased by it, and in the model it lowered the SNR reached at 0 m and 50 m, so it is not taken. The best figure at 100 m is pair 0 near 7 dB with pairs 1 to 3 near 20 dB (`startup_leader_100m`) |
 | `role_change` fails: with the halved schedule both changes reach DATA with a pair still converging (13.8 and 14.7 dB) and make decision errors soon after, and in `role_change_full_scale` the change back to leader leaves pair 0 at 6.2 dB (listed) | Loc_rcvr_status goes OK in TRAINING once every pair is below MSE_OK_TRAINING, which is about 15 dB at reset, and PAM5 at 15 dB has a symbol error rate of a few percent. Raising MSE_OK_TRAINING and MSE_OK_PAM5 to 22 dB (0x0003_3B00) made `role_change` and `startup_leader_50m` pass but stalled `startup_follower_50m` in step 7, the fault above, so the reset values are unchanged. The stuck pair of `role_change_full_scale` is the leader's fixed-phase fault below |
 | The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at 50 m neither LMS run settles within 65,536 cycles of DATA (pair 0 of the follower run, pair 3 of the leader run), and the block is 0.6 to 0.7 dB below the follower run on its settled pairs 1 and 2 and 1.48 dB below the leader run on pair 2. At 100 m the block's pairs 0 and 2 end 6 to 9 dB below the settled follower run while matching the fixed-point reference model bit for bit, and in the leader start-up the block and the model both hold pair 0 near 7.2 dB without reaching DATA, so that comparison says nothing |
+| `make gate_sim` and `make gate_reset` have not run on the whole netlist: the Icarus compile of the six joined netlists stops at the `GATE_MEMORY_GB` limit (8 GB by default) | Icarus holds several kilobytes per cell instance while it compiles, and the four pairs make about 2.1 million instances. The limit can be raised on a machine with the memory to spare, but the replay of `smoke` will then also take a long time |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level. In `startup_snr` the block runs its own gain loop, and the leader holds its phase in both |
 | Timing closure at 62.5 MHz is not reached before placement. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -1.29 ns at the slow corner (total -39.8 ns) after 14,497 buffers on the nets above a fanout of 16, and -5.22 ns with the nets unbuffered | two paths still fail after buffering: the timing loop's frequency update, -1.29 ns from a registered decision through the detector tree, the scale, the rounding of the integral step and the clamped frequency adder, and the FFE's gain-trim update, -0.28 ns from the stored gain trim back to itself. Every other unit meets 16 ns (sequencer +0.68 ns, DFE +2.36 ns, echo +5.55 ns, NEXT +5.67 ns). Both paths are updates that the specification computes in one cycle, so closing them needs a stated extra cycle of latency in the loop, or a restructured adder; this is the second attempt at the clock, so the miss is listed here |
