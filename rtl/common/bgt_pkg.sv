@@ -169,7 +169,8 @@ package bgt_pkg;
 
   typedef struct packed {
     logic [STEP_DURATION_W-1:0] duration;
-    logic [1:0]                 reserved_high;
+    logic                       reserved_high;
+    logic                       gate;
     logic                       last;
     logic                       exit_far_end;
     logic                       status_hold;
@@ -239,6 +240,7 @@ package bgt_pkg;
     logic [NUM_PAIRS-1:0]       timing_pairs;
     set_threshold_t [1:0]       threshold;
     average_t                   far_end_level;
+    average_t                   mse_gate;
   } seq_config_t;
 
   // Timing loop configuration

@@ -84,7 +84,7 @@ module bgt_regs_checker
   localparam logic [APB_ADDR_W-1:0] ADDR_HOLD_TIMES = APB_ADDR_W'('h14C);
   localparam logic [APB_ADDR_W-1:0] ADDR_AVERAGE = APB_ADDR_W'('h150);
   localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD_FIRST = APB_ADDR_W'('h160);
-  localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD_LAST = APB_ADDR_W'('h178);
+  localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD_LAST = APB_ADDR_W'('h17C);
   localparam logic [APB_ADDR_W-1:0] ADDR_SCHED_FIRST = APB_ADDR_W'('h200);
   localparam logic [APB_ADDR_W-1:0] ADDR_SCHED_LAST = APB_ADDR_W'('h27C);
 

@@ -50,6 +50,7 @@ module bgt_regs_config
   reg_word_t [THRESHOLD_SETS-1:0] mse_fail_word;
   reg_word_t [THRESHOLD_SETS-1:0] signal_word;
   reg_word_t far_end_level_word;
+  reg_word_t mse_gate_word;
 
   reg_word_t deskew_clamped;
   reg_word_t ffe_main_clamped;
@@ -122,6 +123,7 @@ module bgt_regs_config
       mse_fail_word      <= {MSE_FAIL_TRAINING_RESET, MSE_FAIL_PAM5_RESET};
       signal_word        <= {SIGNAL_TRAINING_RESET, SIGNAL_PAM5_RESET};
       far_end_level_word <= FAR_END_LEVEL_RESET;
+      mse_gate_word      <= MSE_GATE_RESET;
     end else if (apb_cfg_write) begin
       case (apb_cfg_select)
         SEL_CTRL: ctrl_word <= apb_cfg_wdata & CTRL_BITS;
@@ -152,6 +154,7 @@ module bgt_regs_config
         SEL_MSE_FAIL_TRAINING: mse_fail_word[1] <= apb_cfg_wdata & THRESHOLD_BITS;
         SEL_SIGNAL_TRAINING: signal_word[1] <= apb_cfg_wdata & THRESHOLD_BITS;
         SEL_FAR_END_LEVEL: far_end_level_word <= apb_cfg_wdata & THRESHOLD_BITS;
+        SEL_MSE_GATE: mse_gate_word <= apb_cfg_wdata & THRESHOLD_BITS;
         default: ;
       endcase
     end
@@ -228,6 +231,7 @@ module bgt_regs_config
   assign reg_seq_config.status_pairs = average_word[AVERAGE_STATUS_PAIRS_LSB+:NUM_PAIRS];
   assign reg_seq_config.timing_pairs = average_word[AVERAGE_TIMING_PAIRS_LSB+:NUM_PAIRS];
   assign reg_seq_config.far_end_level = far_end_level_word[AVERAGE_W-1:0];
+  assign reg_seq_config.mse_gate = mse_gate_word[AVERAGE_W-1:0];
 
   for (genvar set = 0; set < THRESHOLD_SETS; set++) begin : g_threshold
     assign reg_seq_config.threshold[set].mse_ok   = mse_ok_word[set][AVERAGE_W-1:0];
@@ -285,6 +289,7 @@ module bgt_regs_config
       SEL_MSE_FAIL_TRAINING: cfg_apb_rdata = mse_fail_word[1];
       SEL_SIGNAL_TRAINING: cfg_apb_rdata = signal_word[1];
       SEL_FAR_END_LEVEL: cfg_apb_rdata = far_end_level_word;
+      SEL_MSE_GATE: cfg_apb_rdata = mse_gate_word;
       default: cfg_apb_rdata = '0;
     endcase
   end

@@ -77,6 +77,7 @@ module bgt_regs_decode
       ADDR_SIGNAL_PAM5: dec_regs_decode.select = SEL_SIGNAL_PAM5;
       ADDR_SIGNAL_TRAINING: dec_regs_decode.select = SEL_SIGNAL_TRAINING;
       ADDR_FAR_END_LEVEL: dec_regs_decode.select = SEL_FAR_END_LEVEL;
+      ADDR_MSE_GATE: dec_regs_decode.select = SEL_MSE_GATE;
       default: begin
         dec_regs_decode.select = SEL_NONE;
 

@@ -46,7 +46,7 @@ module bgt_regs_map_checker
   } rw_entry_t;
 
   localparam int WORD_LSB = 2;
-  localparam int FIXED_WORDS = 28;
+  localparam int FIXED_WORDS = 29;
   localparam int RW_WORDS = FIXED_WORDS + 2 * SCHED_STEPS;
   localparam int FFE_INIT_MAX = 524255;
   localparam int GAIN_INIT_MAX = 1048567;
@@ -89,6 +89,7 @@ module bgt_regs_map_checker
   localparam addr_t ADDR_SIGNAL_PAM5 = 'h170;
   localparam addr_t ADDR_SIGNAL_TRAINING = 'h174;
   localparam addr_t ADDR_FAR_END_LEVEL = 'h178;
+  localparam addr_t ADDR_MSE_GATE = 'h17C;
   localparam addr_t ADDR_STEP = 'h200;
 
   // Read-write words: offset, reset value and stored bits
@@ -111,16 +112,17 @@ module bgt_regs_map_checker
       '{ADDR_AGC_BAND, 32'h0140_00A0, 32'h03FF_03FF},
       '{ADDR_SCHED_START, 32'h0F8F_0F30, 32'h0FFF_0FFF},
       '{ADDR_TIMERS, 32'h0400_0004, 32'hFFFF_FFFF},
-      '{ADDR_STATUS_HOLD, 32'h0800_0800, 32'hFFFF_FFFF},
+      '{ADDR_STATUS_HOLD, 32'h0800_2000, 32'hFFFF_FFFF},
       '{ADDR_HOLD_TIMES, 32'h0100_0400, 32'hFFFF_FFFF},
       '{ADDR_AVERAGE, 32'h00FF_088A, 32'h00FF_0FFF},
       '{ADDR_MSE_OK_PAM5, 32'h0008_2000, 32'h7FFF_FFFF},
       '{ADDR_MSE_FAIL_PAM5, 32'h0010_3000, 32'h7FFF_FFFF},
-      '{ADDR_MSE_OK_TRAINING, 32'h0010_3000, 32'h7FFF_FFFF},
+      '{ADDR_MSE_OK_TRAINING, 32'h0008_2000, 32'h7FFF_FFFF},
       '{ADDR_MSE_FAIL_TRAINING, 32'h0033_3000, 32'h7FFF_FFFF},
       '{ADDR_SIGNAL_PAM5, 32'h0080_0000, 32'h7FFF_FFFF},
       '{ADDR_SIGNAL_TRAINING, 32'h0080_0000, 32'h7FFF_FFFF},
-      '{ADDR_FAR_END_LEVEL, 32'h0019_0000, 32'h7FFF_FFFF}
+      '{ADDR_FAR_END_LEVEL, 32'h0019_0000, 32'h7FFF_FFFF},
+      '{ADDR_MSE_GATE, 32'h0020_4D5C, 32'h7FFF_FFFF}
   };
 
   // Reset schedule, STEP_CTRL and STEP_SHIFT of steps 0 to 15
@@ -131,8 +133,8 @@ module bgt_regs_map_checker
       32'h0008_0E60,
       32'h0008_0F03,
       32'h0008_0F03,
-      32'h0020_0C1F,
-      32'h0000_241F,
+      32'h0020_4C1F,
+      32'h0000_641F,
       32'h0010_0020,
       32'h0020_0103,
       32'h0010_1103,
@@ -162,7 +164,7 @@ module bgt_regs_map_checker
       32'h00A5_214A
   };
 
-  localparam word_t STEP_CTRL_BITS = 32'hFFFF_3F7F;
+  localparam word_t STEP_CTRL_BITS = 32'hFFFF_7F7F;
   localparam word_t STEP_SHIFT_BITS = 32'h01FF_FFFF;
   localparam word_t STICKY_BITS = 32'h0000_0F1F;
 
@@ -332,6 +334,7 @@ module bgt_regs_map_checker
   word_t signal_pam5_held;
   word_t signal_training_held;
   word_t far_end_level_held;
+  word_t mse_gate_held;
   word_t step_ctrl_held[SCHED_STEPS];
   word_t step_shift_held[SCHED_STEPS];
 
@@ -364,6 +367,7 @@ module bgt_regs_map_checker
     signal_pam5_held = held(ADDR_SIGNAL_PAM5);
     signal_training_held = held(ADDR_SIGNAL_TRAINING);
     far_end_level_held = held(ADDR_FAR_END_LEVEL);
+    mse_gate_held = held(ADDR_MSE_GATE);
     for (int step = 0; step < SCHED_STEPS; step++) begin
       step_ctrl_held[step]  = held(ADDR_STEP + addr_t'(8 * step));
       step_shift_held[step] = held(ADDR_STEP + addr_t'(8 * step + 4));
@@ -494,7 +498,8 @@ module bgt_regs_map_checker
                    (reg_seq_config.threshold[1].mse_ok == mse_ok_training_held[30:0]) &&
                    (reg_seq_config.threshold[1].mse_fail == mse_fail_training_held[30:0]) &&
                    (reg_seq_config.threshold[1].signal == signal_training_held[30:0]) &&
-                   (reg_seq_config.far_end_level == far_end_level_held[30:0]));
+                   (reg_seq_config.far_end_level == far_end_level_held[30:0]) &&
+                   (reg_seq_config.mse_gate == mse_gate_held[30:0]));
 
   a_timing_config :
   assert property (edge_seen |->

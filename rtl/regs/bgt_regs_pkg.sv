@@ -69,6 +69,7 @@ package bgt_regs_pkg;
   localparam reg_addr_t ADDR_SIGNAL_PAM5 = 12'h170;
   localparam reg_addr_t ADDR_SIGNAL_TRAINING = 12'h174;
   localparam reg_addr_t ADDR_FAR_END_LEVEL = 12'h178;
+  localparam reg_addr_t ADDR_MSE_GATE = 12'h17C;
   localparam reg_addr_t ADDR_SCHED = 12'h200;
 
   // Constant and reset words
@@ -85,16 +86,17 @@ package bgt_regs_pkg;
   localparam reg_word_t AGC_BAND_RESET = 32'h0140_00A0;
   localparam reg_word_t SCHED_START_RESET = 32'h0F8F_0F30;
   localparam reg_word_t TIMERS_RESET = 32'h0400_0004;
-  localparam reg_word_t STATUS_HOLD_RESET = 32'h0800_0800;
+  localparam reg_word_t STATUS_HOLD_RESET = 32'h0800_2000;
   localparam reg_word_t HOLD_TIMES_RESET = 32'h0100_0400;
   localparam reg_word_t AVERAGE_RESET = 32'h00FF_088A;
   localparam reg_word_t MSE_OK_PAM5_RESET = 32'h0008_2000;
   localparam reg_word_t MSE_FAIL_PAM5_RESET = 32'h0010_3000;
-  localparam reg_word_t MSE_OK_TRAINING_RESET = 32'h0010_3000;
+  localparam reg_word_t MSE_OK_TRAINING_RESET = 32'h0008_2000;
   localparam reg_word_t MSE_FAIL_TRAINING_RESET = 32'h0033_3000;
   localparam reg_word_t SIGNAL_PAM5_RESET = 32'h0080_0000;
   localparam reg_word_t SIGNAL_TRAINING_RESET = 32'h0080_0000;
   localparam reg_word_t FAR_END_LEVEL_RESET = 32'h0019_0000;
+  localparam reg_word_t MSE_GATE_RESET = 32'h0020_4D5C;
 
   // Reset schedule, STEP_CTRL and STEP_SHIFT of every step
   localparam reg_word_t [SCHED_STEPS-1:0] STEP_CTRL_RESET = '{
@@ -104,8 +106,8 @@ package bgt_regs_pkg;
       3: 32'h0008_0E60,
       4: 32'h0008_0F03,
       5: 32'h0008_0F03,
-      6: 32'h0020_0C1F,
-      7: 32'h0000_241F,
+      6: 32'h0020_4C1F,
+      7: 32'h0000_641F,
       8: 32'h0010_0020,
       9: 32'h0020_0103,
       10: 32'h0010_1103,
@@ -218,7 +220,7 @@ package bgt_regs_pkg;
   localparam reg_word_t HOLD_TIMES_BITS = 32'hFFFF_FFFF;
   localparam reg_word_t AVERAGE_BITS = 32'h00FF_0FFF;
   localparam reg_word_t THRESHOLD_BITS = 32'h7FFF_FFFF;
-  localparam reg_word_t STEP_CTRL_BITS = 32'hFFFF_3F7F;
+  localparam reg_word_t STEP_CTRL_BITS = 32'hFFFF_7F7F;
   localparam reg_word_t STEP_SHIFT_BITS = 32'h01FF_FFFF;
 
   // ADAPT_CTRL bits that share the STEP_CTRL layout
@@ -281,6 +283,7 @@ package bgt_regs_pkg;
     SEL_SIGNAL_PAM5,
     SEL_SIGNAL_TRAINING,
     SEL_FAR_END_LEVEL,
+    SEL_MSE_GATE,
     SEL_STEP_CTRL,
     SEL_STEP_SHIFT
   } reg_select_e;
