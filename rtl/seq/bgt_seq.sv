@@ -29,6 +29,9 @@ module bgt_seq
     output logic          [  NUM_PAIRS-1:0]            seq_reg_overload
 );
 
+  localparam logic [ADAPT_UNITS-1:0] GATED_UNITS =
+      ADAPT_UNITS'((1 << ADAPT_FFE) | (1 << ADAPT_DFE) | (1 << ADAPT_GAIN));
+
   phase_e phase_previous;
   logic phase_change;
   logic idle_entry;
@@ -47,7 +50,9 @@ module bgt_seq
   logic mode_agc;
   logic mode_agc_down_only;
   logic mode_status_hold;
+  logic mode_gate;
   adapt_ctrl_t source_adapt;
+  logic [NUM_PAIRS-1:0] mse_gated;
   logic [NUM_PAIRS-1:0] ovl_seq_active;
   logic [NUM_PAIRS-1:0] ovl_seq_overloaded;
   logic [NUM_PAIRS-1:0] sts_seq_failing;
@@ -113,18 +118,24 @@ module bgt_seq
     mode_agc = sch_seq_step.ctrl.agc;
     mode_agc_down_only = sch_seq_step.ctrl.agc_down_only;
     mode_status_hold = sch_seq_step.ctrl.status_hold;
+    mode_gate = sch_seq_step.ctrl.gate;
     if (reg_seq_config.software) begin
       mode_timing = reg_seq_config.software_ctrl.timing;
       mode_agc = reg_seq_config.software_ctrl.agc;
       mode_agc_down_only = reg_seq_config.software_ctrl.agc_down_only;
       mode_status_hold = 1'b0;
+      mode_gate = 1'b0;
     end
   end
 
   // Gate the adaptation of each pair
+  // The MSE gate reads the average held in this cycle, as the hold-off does, so a pair adapts
+  // again in the cycle after its average falls below MSE_GATE.
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_adapt
+    assign mse_gated[pair] = mode_gate && (seq_reg_average[pair].mse >= reg_seq_config.mse_gate);
+
     assign seq_pair_adapt_ctrl[pair].enable = source_adapt.enable & ~reg_seq_config.freeze
-        & ~{ADAPT_UNITS{ovl_seq_active[pair]}};
+        & ~{ADAPT_UNITS{ovl_seq_active[pair]}} & ~({ADAPT_UNITS{mse_gated[pair]}} & GATED_UNITS);
     assign seq_pair_adapt_ctrl[pair].residual = source_adapt.residual;
     assign seq_pair_adapt_ctrl[pair].step = source_adapt.step;
   end

@@ -53,6 +53,10 @@ module bgt_seq_checker
   localparam int KIND_SIGNAL = 1;
   localparam int KIND_RESIDUAL = 2;
 
+  localparam logic [ADAPT_UNITS-1:0] CANCEL_UNITS =
+      ADAPT_UNITS'((1 << ADAPT_ECHO) | (1 << ADAPT_NEXT));
+  localparam logic [ADAPT_UNITS-1:0] EQUALIZER_UNITS = ~CANCEL_UNITS;
+
   localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
   localparam hold_time_t RUN_MAX = '1;
   localparam adc_sample_t RAIL_LOW = adc_sample_t'(1 << (ADC_W - 1));
@@ -64,6 +68,7 @@ module bgt_seq_checker
   logic [NUM_PAIRS-1:0] port_rail;
   logic [HISTORY:1][NUM_PAIRS-1:0] rail_history;
   logic [NUM_PAIRS-1:0] holdoff_expected;
+  logic [NUM_PAIRS-1:0] gate_expected;
   logic [NUM_PAIRS-1:0][KINDS-1:0][AVERAGE_W-1:0] average_expected;
   logic [NUM_PAIRS-1:0][KINDS-1:0] average_in_range;
   logic [NUM_PAIRS-1:0][KINDS-1:0][AVERAGE_W-1:0] average_held;
@@ -334,9 +339,28 @@ module bgt_seq_checker
         seq_pair_adapt_ctrl[p].enable == '0);
 
     // Take the adaptation from the step copy, also in the first cycle of a phase
+    assign gate_expected[p] = !reg_seq_config.software && step_ctrl.gate
+        && (seq_reg_average[p].mse >= reg_seq_config.mse_gate);
+
     a_adapt_from_step :
     assert property (!reg_seq_config.software |-> seq_pair_adapt_ctrl[p].enable == (step_ctrl.adapt
-        & ~reg_seq_config.freeze & ~{ADAPT_UNITS{seq_reg_status.holdoff[p]}}));
+        & ~reg_seq_config.freeze & ~{ADAPT_UNITS{seq_reg_status.holdoff[p]}}
+        & ~({ADAPT_UNITS{gate_expected[p]}} & EQUALIZER_UNITS)));
+
+    // Hold a gated pair's FFE, DFE and gain trim, and leave its cancellers alone
+    a_gate_holds_equalizer :
+    assert property (gate_expected[p] |-> (seq_pair_adapt_ctrl[p].enable & EQUALIZER_UNITS) == '0);
+
+    a_gate_keeps_cancellers :
+    assert property ((seq_pair_adapt_ctrl[p].enable & CANCEL_UNITS) == (
+        (reg_seq_config.software ? reg_seq_config.software_adapt.enable : step_ctrl.adapt)
+        & ~reg_seq_config.freeze & ~{ADAPT_UNITS{seq_reg_status.holdoff[p]}} & CANCEL_UNITS));
+
+    // Gate nothing in software mode
+    a_software_ungated :
+    assert property (reg_seq_config.software |-> seq_pair_adapt_ctrl[p].enable == (
+        reg_seq_config.software_adapt.enable & ~reg_seq_config.freeze
+        & ~{ADAPT_UNITS{seq_reg_status.holdoff[p]}}));
 
     a_no_update_in_holdoff :
     assert property (seq_reg_status.holdoff[p] |-> seq_pair_adapt_ctrl[p].enable == '0);
