@@ -7,6 +7,8 @@ class bgt_ref_seq;
   localparam int TIMER_LIMIT = 1 << 24;
   localparam int MAXWAIT_LIMIT = (1 << 24) - 1;
   localparam longint AVERAGE_TOP = (longint'(1) << AVERAGE_W) - 1;
+  localparam int EQUALIZER_UNITS = (1 << int'(ADAPT_FFE)) | (1 << int'(ADAPT_DFE)) |
+      (1 << int'(ADAPT_GAIN));
 
   // Schedule
   int          step_index;
@@ -27,6 +29,8 @@ class bgt_ref_seq;
   bit          rail            [NUM_PAIRS] [RAIL_RING];
   bit          holdoff_previous[NUM_PAIRS];
   int          holdoff_run     [NUM_PAIRS];
+  bit          coast_pending;
+  bit          coast_due;
 
   // Averages
   longint      average_mse     [NUM_PAIRS];
@@ -40,6 +44,7 @@ class bgt_ref_seq;
   int          timing_mode;
   int          agc_mode;
   bit          holdoff         [NUM_PAIRS];
+  bit          gated           [NUM_PAIRS];
 
   // Restarts at the end of the current cycle
   int          reinit_units;
@@ -73,6 +78,8 @@ class bgt_ref_seq;
     loop_reinit = 0;
     maxwait_event = 0;
     retrain_event = 0;
+    coast_pending = 0;
+    coast_due = 0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       fail_run[pair] = 0;
       foreach (rail[pair][index]) rail[pair][index] = 0;
@@ -83,6 +90,7 @@ class bgt_ref_seq;
       average_residual[pair] = 0;
       adapt_units[pair] = 0;
       holdoff[pair] = 0;
+      gated[pair] = 0;
       overload_event[pair] = 0;
     end
   endfunction
@@ -128,6 +136,8 @@ class bgt_ref_seq;
     int timing_pairs = regs.field(ADDR_AVERAGE, 20, NUM_PAIRS);
     int unsigned control = software ? regs.word(ADDR_ADAPT_CTRL) : step_ctrl;
     bit status_hold = !software && step_ctrl[11];
+    bit gate = !software && step_ctrl[14];
+    longint mse_gate = longint'(regs.word(ADDR_MSE_GATE));
     bit exit_far_end = step_ctrl[12];
     int ok_hold = regs.field(ADDR_STATUS_HOLD, 0, 16);
     int fail_hold = regs.field(ADDR_STATUS_HOLD, 16, 16);
@@ -138,7 +148,8 @@ class bgt_ref_seq;
     longint mse_fail = longint'(regs.word(training ? ADDR_MSE_FAIL_TRAINING : ADDR_MSE_FAIL_PAM5));
     longint signal_min = longint'(regs.word(training ? ADDR_SIGNAL_TRAINING : ADDR_SIGNAL_PAM5));
     int mode;
-    bit coast = 0;
+    bit coast = coast_due;
+    bit coast_now = 0;
     bit counted_timing_pair = 0;
     bit counted_all_failing = 1;
     bit good_all = 1;
@@ -160,8 +171,14 @@ class bgt_ref_seq;
       for (int lane = 0; lane < LANES; lane++) begin
         if (adc[pair][lane] == -512 || adc[pair][lane] == 511) rail[pair][cycle%RAIL_RING] = 1;
       end
-      if (holdoff[pair] && timing_pairs[pair]) coast = 1;
+      if (holdoff[pair] && timing_pairs[pair]) coast_now = 1;
     end
+
+    // Delay the hold-off coast by two cycles
+    // The update at the end of cycle c uses D[c - 2], so the coast follows the hold-off and
+    // TIMING_PAIRS of that cycle.
+    coast_due = coast_pending;
+    coast_pending = coast_now;
 
     // Failing pairs of this cycle
     // TRACK is forced to COAST only while every pair in both masks fails. One failing pair must
@@ -181,6 +198,8 @@ class bgt_ref_seq;
     adapt_residual = control[8];
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       adapt_units[pair] = holdoff[pair] ? 0 : int'(control & ((1 << ADAPT_UNITS) - 1)) & ~freeze;
+      gated[pair] = gate && average_mse[pair] >= mse_gate;
+      if (gated[pair]) adapt_units[pair] &= ~EQUALIZER_UNITS;
     end
 
     // Timing and gain-loop modes
@@ -301,6 +320,13 @@ class bgt_ref_seq;
     reinit_units = 0;
     if (loop_reinit || retrain || (expiry && phase_now == int'(PHASE_TRAINING))) begin
       reinit_units = ((1 << ADAPT_UNITS) - 1) & ~freeze;
+    end
+
+    // Keep the follower's equalizer over TRAINING restarts
+    // Its TRAINING steps gate the FFE, DFE and gain trim by MSE_GATE, which no pair reaches from the
+    // initial values, so a reinitialized equalizer would never train again.
+    if (role == int'(ROLE_FOLLOWER) && phase_now == int'(PHASE_TRAINING)) begin
+      reinit_units &= ~EQUALIZER_UNITS;
     end
   endfunction
 
