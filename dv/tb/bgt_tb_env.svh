@@ -64,6 +64,9 @@ class bgt_tb_env;
   int align_deskew[NUM_PAIRS];
   longint align_checks;
   int align_errors;
+  int align_pair_errors[NUM_PAIRS];
+  real align_pair_square[NUM_PAIRS];
+  int align_pair_worst[NUM_PAIRS];
   int decision_count[NUM_PAIRS][5];
   int decision_other;
 
@@ -137,6 +140,7 @@ class bgt_tb_env;
     align_checks   = 0;
     align_errors   = 0;
     decision_other = 0;
+    clear_alignment_counts();
     foreach (error_power[pair]) begin
       error_power[pair] = 0.0;
       level_power[pair] = 0.0;
@@ -146,6 +150,14 @@ class bgt_tb_env;
       cancel_clean[pair] = 0.0;
       cancel_count[pair] = 0;
       foreach (decision_count[pair][level]) decision_count[pair][level] = 0;
+    end
+  endfunction
+
+  function void clear_alignment_counts();
+    foreach (align_pair_errors[pair]) begin
+      align_pair_errors[pair] = 0;
+      align_pair_square[pair] = 0.0;
+      align_pair_worst[pair]  = 0;
     end
   endfunction
 
@@ -394,8 +406,13 @@ class bgt_tb_env;
           if (symbol >= 0 && partner_index - 64'(align_delay[pair]) >= 0) begin
             expected = partner.symbol(pair, partner_index - 64'(align_delay[pair]));
             align_checks++;
+            error = soft_value - SOFT_LEVEL * expected;
+            align_pair_square[pair] += real'(error) * real'(error);
+            if (error < 0) error = -error;
+            if (error > align_pair_worst[pair]) align_pair_worst[pair] = error;
             if (decision != expected) begin
               align_errors++;
+              align_pair_errors[pair]++;
               if (align_errors <= 8)
                 $display(
                     "bgt_tb: pair %0d lane %0d DUT cycle %0d: decision %0d, partner sent %0d",

@@ -311,6 +311,7 @@
     env.check(env.phy.drops_in_data == drops_before + 1, "the status dropped again in DATA");
     env.expect_reg(ADDR_CNT_RETRAIN, 1);
     report_afe(env, "replug");
+    check_data_decisions(env, "leader 0m in DATA after the replug");
   endtask
 
   // Coefficient as held in cycle C1 of its READ
@@ -585,6 +586,7 @@
               FULL_SCALE_BAND_LOW));
     env.check(env.phy.dut_state == PHASE_DATA, "the link left DATA");
     report_afe(env, label);
+    check_data_decisions(env, $sformatf("%s in DATA", label));
   endtask
 
   // Leader start-up at 0 m with the gain trim starting at half of GAIN_INIT's reset value
@@ -621,4 +623,5 @@
     end
     env.check(env.phy.dut_state == PHASE_DATA, "the link left DATA");
     report_afe(env, label);
+    check_data_decisions(env, $sformatf("%s in DATA", label));
   endtask

@@ -909,12 +909,50 @@ package bgt_tests_pkg;
   `include "bgt_tests_corner.svh"
   `include "bgt_tests_trace.svh"
 
+  // Role and phase of a 100 m phase test, from its name. Verilator copies a
+  // test task into the test coroutine at every call, so the 16 phase tests
+  // share one call to keep the build time down.
+  function automatic bit phase_test_name(string name, output bit leader, output int phase);
+    string prefix;
+    for (int role = 0; role < 2; role++) begin
+      leader = role == 0;
+      prefix = leader ? "phase_leader_100m_" : "phase_follower_100m_";
+      if (name.len() <= prefix.len() || name.substr(0, prefix.len() - 1) != prefix) continue;
+      phase = name.substr(prefix.len(), name.len() - 1).atoi();
+      return phase >= 0 && phase < PHASES && phase % PHASE_TEST_STEP == 0 &&
+          name == $sformatf("%s%0d", prefix, phase);
+    end
+    return 1'b0;
+  endfunction
+
+  // Settings of the wrap tests, which share one call for the same reason
+  function automatic void wrap_test_setting(string name, output string tag, output real ppm,
+                                            output bit full_scale, output bit short_schedule,
+                                            output bit second_start);
+    tag = (name == "phase_wraps_50m" || name == "clock_step_50m") ? "50m" : "0m";
+    ppm = (tag == "50m") ? -FOLLOWER_PPM : FOLLOWER_PPM;
+    full_scale = name == "phase_wraps_full_scale";
+    short_schedule = name == "phase_wraps";
+    second_start = name == "phase_wraps_50m" || name == "phase_wraps_full_scale";
+  endfunction
+
   task automatic run_test(bgt_tb_env env, string name);
     int trace_interval;
+    bit leader;
+    int phase;
+    string tag;
+    real ppm;
+    bit full_scale;
+    bit short_schedule;
+    bit second_start;
     env.cycles(1);
     if ($value$plusargs("MODEL_TRACE=%d", trace_interval))
       fork
         model_trace(env, trace_interval);
+      join_none
+    if ($value$plusargs("CLOCK_TRACE=%d", trace_interval))
+      fork
+        clock_trace(env, trace_interval);
       join_none
     if ($test$plusargs("SIDE_REGS"))
       fork
@@ -959,9 +997,10 @@ package bgt_tests_pkg;
       "startup_snr_0m": test_startup_snr(env, "0m");
       "startup_snr_50m": test_startup_snr(env, "50m");
       "startup_snr_100m": test_startup_snr(env, "100m");
-      "phase_wraps": test_phase_wraps(env, "0m", FOLLOWER_PPM, 1'b0, 1'b1, 1'b0);
-      "phase_wraps_50m": test_phase_wraps(env, "50m", -FOLLOWER_PPM, 1'b0, 1'b0, 1'b1);
-      "phase_wraps_full_scale": test_phase_wraps(env, "0m", FOLLOWER_PPM, 1'b1, 1'b0, 1'b1);
+      "phase_wraps", "phase_wraps_50m", "phase_wraps_full_scale", "clock_step_50m": begin
+        wrap_test_setting(name, tag, ppm, full_scale, short_schedule, second_start);
+        test_phase_wraps(env, tag, ppm, full_scale, short_schedule, second_start);
+      end
       "data_transition": test_data_transition(env, "50m", 0.0, 1'b0, 1'b1);
       "data_transition_50m": test_data_transition(env, "50m", -FOLLOWER_PPM, 1'b0, 1'b0);
       "data_transition_full_scale": test_data_transition(env, "0m", FOLLOWER_PPM, 1'b1, 1'b0);
@@ -970,6 +1009,7 @@ package bgt_tests_pkg;
       "follower_reset": test_follower_reset(env, "0m", FOLLOWER_PPM, 1'b0, 1'b1, 1'b0);
       "follower_reset_50m": test_follower_reset(env, "50m", -FOLLOWER_PPM, 1'b0, 1'b0, 1'b1);
       "afe_loop_model": test_afe_loop_model(env);
+      "clock_drift": test_clock_drift(env);
       "reg_map": test_reg_map(env);
       "reg_header": test_reg_header(env);
       "counter_events": test_counter_events(env);
@@ -992,7 +1032,10 @@ package bgt_tests_pkg;
       "full_scale_startup_leader": test_full_scale_startup(env, 1'b1);
       "full_scale_startup_follower": test_full_scale_startup(env, 1'b0);
       "startup_half_gain": test_startup_half_gain(env);
-      default: env.fail($sformatf("unknown test %s", name));
+      default: begin
+        if (phase_test_name(name, leader, phase)) test_phase_startup(env, leader, phase);
+        else env.fail($sformatf("unknown test %s", name));
+      end
     endcase
     env.cycles(20);
   endtask

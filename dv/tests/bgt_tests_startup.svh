@@ -24,6 +24,14 @@
   localparam int WRAP_WINDOW_CYCLES = 64;
   localparam int WRAP_SETTLE_CYCLES = 6000;
   localparam int WRAP_RUN_CYCLES = 10000;
+  localparam int RESET_DATA_CYCLES = 2000;
+  localparam int PHASE_IDLE_CYCLES = 512;
+  localparam longint PHASE_LEADER_SILENT_CYCLES = 30000;
+  localparam int PHASE_TEST_STEP = 16;
+  localparam int DRIFT_HOLD_CYCLES = 4000;
+  localparam int DRIFT_CYCLES = 80000;
+  localparam int LONG_DRIFT_CYCLES = 800000;
+  localparam real CYCLES_PER_MS = 62500.0;
 
   // One wrap of the interpolator and the decisions checked across it
   typedef struct {
@@ -184,6 +192,15 @@
               "%s: start-up took %0d symbols, target %0d", label, symbols, STARTUP_TARGET_SYMBOLS));
   endfunction
 
+  // Print the decisions checked and the wrong ones per pair
+  function automatic void report_decisions(bgt_tb_env env, string label);
+    string line;
+    line = $sformatf("%s: %0d decisions checked against the partner symbols, %0d wrong, per pair",
+                     label, env.align_checks, env.align_errors);
+    foreach (env.align_pair_errors[pair]) line = {line, $sformatf(" %0d", env.align_pair_errors[pair])};
+    env.note(line);
+  endfunction
+
   // Align the decisions with the partner, then check them for a while
   task automatic check_decisions(bgt_tb_env env, string label, int count);
     env.align_start_search();
@@ -191,18 +208,24 @@
     env.align_lock(label);
     env.align_checks = 0;
     env.align_errors = 0;
+    env.clear_alignment_counts();
     env.align_on = 1'b1;
     env.cycles(count);
     env.align_on = 1'b0;
-    env.note($sformatf(
-             "%s: %0d decisions checked against the partner symbols, %0d wrong",
-             label,
-             env.align_checks,
-             env.align_errors
-             ));
+    report_decisions(env, label);
     env.check(env.align_checks > 0, $sformatf("%s: no decision was checked", label));
     env.check(env.align_errors == 0, $sformatf(
               "%s: decisions differ from the partner symbols", label));
+  endtask
+
+  // Decisions of a start that ends in DATA, checked after the test's own checks
+  task automatic check_data_decisions(bgt_tb_env env, string label);
+    if (env.phy.dut_state != PHASE_DATA) begin
+      env.fail($sformatf("%s: the link is not in DATA, so no decision can be checked", label));
+      return;
+    end
+    env.cycles(512);
+    check_decisions(env, label, env.scaled(2000, 20000));
   endtask
 
   function automatic void report_afe(bgt_tb_env env, string label);
@@ -243,8 +266,8 @@
       if (env.phy.data_entry < 0) return;
       check_startup_time(env, label, first_ok_after(env, env.phy.training_entry));
       env.cycles(512);
+      check_decisions(env, $sformatf("leader %s in DATA", tag), env.scaled(2000, 20000));
     end
-    check_decisions(env, $sformatf("leader %s in DATA", tag), env.scaled(2000, 20000));
     report_afe(env, $sformatf("leader %s", tag));
   endtask
 
@@ -430,6 +453,7 @@
     end
     env.check(model_reference,
               "the LMS model's leader run did not settle, so its SNR is no reference");
+    check_data_decisions(env, $sformatf("SNR %s in DATA", tag));
   endtask
 
   // Clear a slip counter and note the command wraps seen on the port so far
@@ -478,14 +502,31 @@
     if (short_schedule) shorten_schedule(env, SHORT_SCHEDULE_DIVISOR);
   endtask
 
+  // Partner phase at the first sample of this cycle, in codes from the phase
+  // that the decisions were aligned at, taken the shorter way round
+  function automatic real partner_phase_codes(bgt_tb_env env);
+    real offset;
+    offset = env.partner_time_history[int'((2*env.tb_cycle)&HISTORY_MASK)] - env.align_phase;
+    return (offset - $floor(offset + 0.5)) * real'(PHASES);
+  endfunction
+
+  // Run at a fixed clock offset
+  task automatic run_wraps(bgt_tb_env env, int count, string label, ref wrap_record_t wraps[$]);
+    real lag_range[2];
+    run_drift(env, count, label, wraps, 0.0, 0.0, lag_range);
+  endtask
+
   // Run with the decisions checked and keep a record of every wrap of the
   // interpolator. The AFE model steps once per cycle, before the samples of
   // the cycle are taken, and both samples take the new position. So the
   // crossing of a multiple of 128 codes always falls between lane 1 of the
   // cycle before and lane 0 of the wrap cycle, and the test records the codes
   // of both cycles to show it. The decisions of the samples around the wrap
-  // come out RX_LATENCY cycles later.
-  task automatic run_wraps(bgt_tb_env env, int count, string label, ref wrap_record_t wraps[$]);
+  // come out RX_LATENCY cycles later. lag_range returns the lowest and highest
+  // partner phase at the samples, in codes from the aligned phase.
+  task automatic run_drift(bgt_tb_env env, int count, string label, ref wrap_record_t wraps[$],
+                           input real drift_ppm, input real drift_end_ppm, ref real lag_range[2]);
+    real lag;
     wrap_record_t open[$];
     wrap_record_t record;
     int forward;
@@ -494,13 +535,29 @@
     int cycle;
     longint first;
     longint last;
+    real drift_start_ppm;
+    real offset_ppm;
     cycle = 0;
+    drift_start_ppm = env.partner.frequency_offset_ppm;
+    lag_range = '{1.0e9, -1.0e9};
     while (cycle < count || open.size() > 0) begin
+
+      // Move the partner's clock by drift_ppm per cycle up to drift_end_ppm
+      if (drift_ppm != 0.0) begin
+        offset_ppm = drift_start_ppm + drift_ppm * real'(cycle + 1);
+        if ((drift_ppm > 0.0 && offset_ppm > drift_end_ppm) || (drift_ppm < 0.0 && offset_ppm < drift_end_ppm))
+          offset_ppm = drift_end_ppm;
+        env.partner.frequency_offset_ppm = offset_ppm;
+      end
+
       forward  = env.adc.wraps_forward;
       backward = env.adc.wraps_backward;
       code     = env.adc.phase_code();
       env.cycles(1);
       cycle++;
+      lag = partner_phase_codes(env);
+      if (lag < lag_range[0]) lag_range[0] = lag;
+      if (lag > lag_range[1]) lag_range[1] = lag;
 
       // Open a record in the wrap cycle
       if (env.adc.wraps_forward != forward || env.adc.wraps_backward != backward) begin
@@ -614,6 +671,7 @@
     clear_slips(env, port_start, afe_start);
     env.align_checks = 0;
     env.align_errors = 0;
+    env.clear_alignment_counts();
     env.align_on = 1'b1;
 
     env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(ppm), count));
@@ -631,12 +689,7 @@
     end
     env.align_on = 1'b0;
 
-    env.note($sformatf(
-             "%s: %0d decisions checked against the partner symbols across the wraps, %0d wrong",
-             label,
-             env.align_checks,
-             env.align_errors
-             ));
+    report_decisions(env, $sformatf("%s, across the wraps", label));
     env.check(env.align_checks > 0, $sformatf("%s: no decision was checked", label));
     env.check(env.align_errors == 0, $sformatf(
               "%s: a symbol was lost, repeated or wrong across the wraps", label));
@@ -675,6 +728,169 @@
     end
     for (int way = 0; way < 2; way++)
       env.check(totals[way] > 0, $sformatf("no %s wrap happened", names[way]));
+    report_afe(env, label);
+  endtask
+
+  // Follower at 50 m in DATA while the partner's clock drifts from -150 to
+  // +150 ppm, with a hold at each end
+  task automatic test_clock_drift(bgt_tb_env env);
+    int totals[2];
+    int port_start[2];
+    int afe_start[2];
+    int seen[2];
+    wrap_record_t wraps[$];
+    real lag_range[2];
+    real lag_low;
+    real lag_high;
+    real rate;
+    int drift_cycles;
+    int count;
+    int drops;
+    longint data_entry;
+    string label;
+    label = "clock drift, follower 50m";
+    drift_cycles = env.scaled(DRIFT_CYCLES, LONG_DRIFT_CYCLES);
+    rate = 2.0 * FOLLOWER_PPM / real'(drift_cycles);
+    totals = '{0, 0};
+
+    run_follower_startup(env, "50m", -FOLLOWER_PPM, 1'b1);
+    if (env.phy.data_entry < 0) return;
+    data_entry = env.phy.data_entry;
+    drops = env.phy.drops_in_data;
+
+    // Lock the decisions to the partner
+    env.cycles(WRAP_SETTLE_CYCLES);
+    env.align_start_search();
+    env.cycles(ALIGN_SEARCH_CYCLES);
+    env.align_lock(label);
+    clear_slips(env, port_start, afe_start);
+    env.align_checks = 0;
+    env.align_errors = 0;
+    env.clear_alignment_counts();
+    env.align_on = 1'b1;
+
+    // Hold, drift, hold, from one call site to keep the build short
+    lag_low  = 1.0e9;
+    lag_high = -1.0e9;
+    for (int segment = 0; segment < 3; segment++) begin
+      if (segment == 1) begin
+        count = drift_cycles;
+        env.note($sformatf(
+                 "partner clock drifts from %s to %s ppm over %0d cycles, %0.6f ppm per cycle (%0.1f ppm per ms)",
+                 signed_figure(-FOLLOWER_PPM), signed_figure(FOLLOWER_PPM), drift_cycles, rate,
+                 rate * CYCLES_PER_MS));
+      end else begin
+        count = DRIFT_HOLD_CYCLES;
+        env.note($sformatf("partner at %s ppm for %0d cycles", signed_figure(env.partner.frequency_offset_ppm),
+                           count));
+      end
+      run_drift(env, count, label, wraps, (segment == 1) ? rate : 0.0, FOLLOWER_PPM, lag_range);
+      env.note($sformatf("partner phase at the samples: %0.2f to %0.2f codes from the aligned phase",
+                         lag_range[0], lag_range[1]));
+      if (lag_range[0] < lag_low) lag_low = lag_range[0];
+      if (lag_range[1] > lag_high) lag_high = lag_range[1];
+    end
+    env.align_on = 1'b0;
+
+    // Decisions, status and wraps
+    report_decisions(env, label);
+    env.note($sformatf("partner phase at the samples over the whole run: %0.2f to %0.2f codes from the aligned phase",
+                       lag_low, lag_high));
+    env.check(env.align_checks > 0, $sformatf("%s: no decision was checked", label));
+    env.check(env.align_errors == 0, $sformatf(
+              "%s: a symbol was lost, repeated or wrong during the drift", label));
+    env.check(env.phy.drops_in_data == drops && env.phy.data_entry == data_entry,
+              $sformatf("%s: the status dropped during the drift", label));
+    seen = '{0, 0};
+    foreach (wraps[index]) seen[wraps[index].forward ? 0 : 1]++;
+    check_slips(env, label, port_start, afe_start, seen, totals);
+    env.check(totals[0] > 0 && totals[1] > 0, $sformatf("%s: the phase did not wrap both ways", label));
+    report_afe(env, label);
+  endtask
+
+  // Start-up at 100 m with the leader's AFE phase, or the partner's phase
+  // seen by the follower, at a given code, then the PAM5 SER in DATA against
+  // the double-precision model
+  task automatic test_phase_startup(bgt_tb_env env, bit leader, int phase);
+    bgt_tb_coef_file model_run;
+    string model_path;
+    string label;
+    real model_errors;
+    real model_symbols;
+    real model_rate;
+    real dut_rate;
+    int unsigned afe_word;
+    int position;
+    int cycles;
+    longint ok;
+
+    // Load the model's SER run: at this phase for the leader, at its best phase for the follower
+    label = $sformatf("%s 100m, %s phase %0d", role_name(leader), leader ? "AFE" : "partner", phase);
+    model_run = new();
+    model_path = leader ? $sformatf("%s/coef_100m_phase%0d.txt", env.channel_dir, phase)
+                        : {env.channel_dir, "/coef_100m_best.txt"};
+    if (!model_run.load(model_path) || !model_run.has_metric("ser_errors", 0)) begin
+      env.fail($sformatf("model SER file %s missing or without an error count", model_path));
+      return;
+    end
+    model_errors  = 0.0;
+    model_symbols = 0.0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      model_errors += model_run.get_metric("ser_errors", pair);
+      model_symbols += model_run.get_metric("ser_symbols", pair);
+    end
+    model_rate = model_errors / model_symbols;
+    env.note($sformatf("%s: double-precision model at AFE phase %0d, %0.0f errors in %0.0f decisions (SER %0.3e)",
+                       label, model_run.afe_phase, model_errors, model_symbols, model_rate));
+
+    // Start with the phase set while the link is in IDLE
+    env.phy.idle_cycles = PHASE_IDLE_CYCLES;
+    if (leader) env.phy.partner_ok_delay = PHASE_LEADER_SILENT_CYCLES;
+    startup_setup(env, "100m", leader, leader ? 0.0 : FOLLOWER_PPM, 1'b0);
+    position = (phase <= PHASES / 2) ? phase : phase - PHASES;
+    if (leader) begin
+      env.partner.arrival_offset = 0.0;
+      env.echo_position = position;
+      env.read_reg(REG_AFE, afe_word);
+      env.write_reg(REG_AFE, (afe_word & ~(PHASES - 1)) | phase);
+      env.note($sformatf("%s: AFE.PHASE %0d, far end and echo sampled at channel phase %0d", label,
+                         phase, phase));
+    end else begin
+      env.partner.arrival_offset = real'(phase) / real'(PHASES);
+      env.note($sformatf("%s: the follower starts sampling the far end at channel phase %0d", label, phase));
+    end
+    env.check(env.phy.dut_state == PHASE_IDLE, $sformatf("%s: the link left IDLE before the phase was set", label));
+
+    wait_for_data(env, label, STARTUP_LIMIT_CYCLES);
+    if (env.phy.data_entry < 0) return;
+    ok = leader ? first_ok_after(env, env.phy.training_entry) : follower_second_ok(env, label);
+    check_startup_time(env, label, ok);
+
+    // Count decision errors in DATA
+    cycles = env.scaled(40000, 500000);
+    env.cycles(512);
+    env.align_start_search();
+    env.cycles(ALIGN_SEARCH_CYCLES);
+    env.align_lock(label);
+    env.note($sformatf("%s: far end sampled at channel phase %0.1f", label,
+                       real'(PHASES) * (env.partner_time_history[int'((2*env.tb_cycle)&HISTORY_MASK)] -
+                                        $floor(env.partner_time_history[int'((2*env.tb_cycle)&HISTORY_MASK)]))));
+    env.align_checks = 0;
+    env.align_errors = 0;
+    env.clear_alignment_counts();
+    env.align_on = 1'b1;
+    env.cycles(cycles);
+    env.align_on = 1'b0;
+    report_decisions(env, label);
+    dut_rate = real'(env.align_errors) / real'(env.align_checks);
+    env.note($sformatf("%s: DUT %0d errors in %0d decisions (SER %0.3e), model %0.0f in %0.0f (SER %0.3e), target at most %0.1f times the model",
+                       label, env.align_errors, env.align_checks, dut_rate, model_errors, model_symbols,
+                       model_rate, SER_RATIO_LIMIT));
+    env.check(env.align_checks > 0, $sformatf("%s: no decision was checked", label));
+    env.check(dut_rate <= SER_RATIO_LIMIT * model_rate, $sformatf(
+              "%s: SER %0.3e is more than %0.1f times the model's %0.3e", label, dut_rate,
+              SER_RATIO_LIMIT, model_rate));
+    env.check(env.phy.dut_state == PHASE_DATA, $sformatf("%s: the link left DATA", label));
     report_afe(env, label);
   endtask
 
@@ -768,6 +984,7 @@
     env.check(largest <= real'(TRANSITION_CODES),
               "the phase command moved too far after the change to DATA");
     env.check(env.phy.drops_in_data == drops, "the status dropped after the change to DATA");
+    check_data_decisions(env, $sformatf("%s, in DATA", label));
   endtask
 
   // Check the held role and retrain after a change of role
@@ -811,6 +1028,7 @@
     start_setup(env, tag, 1'b1, ppm, full_scale, short_schedule);
     wait_for_data(env, $sformatf("leader %s", name), limit);
     if (env.phy.data_entry < 0) return;
+    check_data_decisions(env, $sformatf("leader %s, first start", name));
     retrain_with_role(env, 1'b0, 1'b1, $sformatf("%s, leader to follower", name), limit);
     if (env.phy.data_entry < 0) return;
     retrain_with_role(env, 1'b1, 1'b1, $sformatf("%s, follower to leader", name), limit);
@@ -837,7 +1055,9 @@
     start_setup(env, tag, 1'b0, ppm, full_scale, short_schedule);
     wait_for_data(env, "before reset", limit);
     if (env.phy.data_entry < 0) return;
-    env.cycles(2000);
+
+    // Check the decisions in the cycles before the reset, which draw no stimulus of their own
+    check_decisions(env, "before reset", RESET_DATA_CYCLES - ALIGN_SEARCH_CYCLES);
     phase_before = int'(env.vif.dsp_afe_phase);
     env.note($sformatf("reset in DATA with the phase command at %0d", phase_before));
 

@@ -105,3 +105,61 @@
     end
     env.apb.rng = shared;
   endtask
+
+  // Print the partner's clock, the loop and the decisions every interval cycles while they are checked
+  // The line holds the partner phase at the samples as the testbench sets it, so the loop's lag is
+  // seen without the design. The decision figures are per pair: wrong decisions, and the RMS and
+  // largest distance of the soft symbol from the level that the partner sent, in 1/256 level.
+  task automatic clock_trace(bgt_tb_env env, int interval);
+    bgt_model_pkg::bgt_ref_model model;
+    longint detector_sum;
+    longint tap_sum[NUM_PAIRS];
+    int samples;
+    int errors_before[NUM_PAIRS];
+    real square_before[NUM_PAIRS];
+    longint checks_before;
+    string line;
+    forever begin
+      while (!env.align_on) env.cycles(1);
+      detector_sum = 0;
+      samples = 0;
+      foreach (tap_sum[pair]) tap_sum[pair] = 0;
+      foreach (errors_before[pair]) begin
+        errors_before[pair] = env.align_pair_errors[pair];
+        square_before[pair] = env.align_pair_square[pair];
+      end
+      env.align_pair_worst = '{default: 0};
+      checks_before = env.align_checks;
+      repeat (interval) begin
+        env.cycles(1);
+        model = env.scoreboard.reference;
+        if (model == null) continue;
+        detector_sum += model.timing.detector;
+        foreach (tap_sum[pair]) tap_sum[pair] += model.timing.tap_term[pair];
+        samples++;
+      end
+      if (model == null || samples == 0 || !env.align_on) continue;
+      line = $sformatf("T %0d ppm %0.2f pos %0d cmd %0d lag %0.2f I %0.5f PHI %0.2f D %0.1f | T",
+                       env.tb_cycle, env.partner.frequency_offset_ppm, env.adc.position,
+                       int'(env.vif.dsp_afe_phase), partner_phase_codes(env),
+                       real'(model.timing.freq) / 16777216.0, real'(model.timing.phase_acc) / 65536.0,
+                       real'(detector_sum) / real'(samples));
+      foreach (tap_sum[pair]) line = {line, $sformatf(" %0.1f", real'(tap_sum[pair]) / real'(samples))};
+      line = {line, " | wrong"};
+      foreach (tap_sum[pair]) line = {line, $sformatf(" %0d", env.align_pair_errors[pair] - errors_before[pair])};
+      line = {line, " | rms"};
+      foreach (tap_sum[pair])
+        line = {line, $sformatf(" %0.1f", $sqrt((env.align_pair_square[pair] - square_before[pair]) /
+                                               real'(((env.align_checks - checks_before) / NUM_PAIRS) + 1)))};
+      line = {line, " | worst"};
+      foreach (tap_sum[pair]) line = {line, $sformatf(" %0d", env.align_pair_worst[pair])};
+      line = {line, " | mse"};
+      foreach (tap_sum[pair]) line = {line, $sformatf(" %0.1f", mse_db(int'(model.seq.average_mse[pair])))};
+      line = {line, " | c3,c5,d1"};
+      foreach (tap_sum[pair])
+        line = {line, $sformatf(" %0.3f,%0.3f,%0.3f", real'(model.ffe_coef[pair][3]) / 262144.0,
+                                real'(model.ffe_coef[pair][5]) / 262144.0,
+                                real'(model.dfe_coef[pair][0]) / 131072.0)};
+      env.note(line);
+    end
+  endtask
