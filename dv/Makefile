@@ -50,9 +50,16 @@ CHANNELS := 0m 50m 100m edge ser
 DESIGNS := 0m 50m 100m 0m_leader 50m_leader 100m_leader 0m_fs edge ser
 CHANNEL_FILES := $(foreach tag,$(CHANNELS),$(CHANNEL_DIR)/channel_$(tag).txt)
 DESIGN_FILES := $(foreach tag,$(DESIGNS),$(CHANNEL_DIR)/coef_$(tag).txt)
+
+# Model SER at 100 m at each programmed leader phase, and at the model's own best phase
+PHASE_CODES := 0 16 32 48 64 80 96 112
+SER_SYMBOLS := 1000000
+DESIGN_FILES += $(foreach code,$(PHASE_CODES),$(CHANNEL_DIR)/coef_100m_phase$(code).txt) \
+  $(CHANNEL_DIR)/coef_100m_best.txt
 REGS_TABLE := $(CHANNEL_DIR)/bgt_regs_table.txt
 
 TEST_TIMES := tests/bgt_test_times.txt
+LONG_LIST := tests/bgt_test_list_long.txt
 RUN_TESTS = $(PYTHON) scripts/bgt_run_tests.py --binary $(BINARY) --list tests/bgt_test_list.txt \
   --known tests/known_failures.txt --jobs $(JOBS)
 
@@ -95,6 +102,12 @@ $(CHANNEL_DIR)/coef_0m_fs.txt: $(CHANNEL_DIR)/channel_0m.txt $(MODEL_SCRIPTS)
 $(CHANNEL_DIR)/coef_ser.txt: $(CHANNEL_DIR)/channel_ser.txt $(MODEL_SCRIPTS)
 	@$(PYTHON) scripts/bgt_double_model.py --channel $< --ser-symbols 1000000 --out $@
 
+$(CHANNEL_DIR)/coef_100m_phase%.txt: $(CHANNEL_DIR)/channel_100m.txt $(MODEL_SCRIPTS)
+	@$(PYTHON) scripts/bgt_double_model.py --channel $< --phase $* --ser-symbols $(SER_SYMBOLS) --out $@
+
+$(CHANNEL_DIR)/coef_100m_best.txt: $(CHANNEL_DIR)/channel_100m.txt $(MODEL_SCRIPTS)
+	@$(PYTHON) scripts/bgt_double_model.py --channel $< --ser-symbols $(SER_SYMBOLS) --out $@
+
 $(CHANNEL_DIR)/coef_%m.txt: $(CHANNEL_DIR)/channel_%m.txt $(MODEL_SCRIPTS)
 	@$(PYTHON) scripts/bgt_double_model.py --channel $< --lms follower --data-cycles $(LMS_DATA_CYCLES) --out $@
 
@@ -120,7 +133,8 @@ test:
 
 long: build
 	@$(MAKE) --no-print-directory channels CHANNEL_DIR=$(LONG_CHANNEL_DIR) LMS_DATA_CYCLES=$(LONG_LMS_DATA_CYCLES)
-	@$(RUN_TESTS) --log-dir $(BUILD_ABS)/logs_long --timeout 7200 +CHANNEL_DIR=$(LONG_CHANNEL_DIR) +LONG \
+	@$(RUN_TESTS) --list $(LONG_LIST) --log-dir $(BUILD_ABS)/logs_long --timeout 7200 \
+	  +CHANNEL_DIR=$(LONG_CHANNEL_DIR) +LONG \
 	  +WATCHDOG=20000000
 
 clean:

@@ -77,7 +77,7 @@ def run_one(binary, name, seed, log_dir, plusargs, timeout):
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level tests")
     parser.add_argument("--binary", required=True)
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--list", action="append", required=True, help="test list, given once per list")
     parser.add_argument("--known", required=True)
     parser.add_argument("--log-dir", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -93,7 +93,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    tests = read_list(args.list)
+    tests = [entry for path in args.list for entry in read_list(path)]
     if args.tests:
         wanted = set(args.tests.split(","))
         tests = [entry for entry in tests if entry[0] in wanted]
@@ -131,9 +131,10 @@ def main():
                 print(f"      log {log_path}", flush=True)
             results.append((name, label))
 
-    write_times(os.path.join(args.log_dir, "times.txt"), durations, args.list)
+    list_names = " and ".join(args.list)
+    write_times(os.path.join(args.log_dir, "times.txt"), durations, list_names)
     if args.save_times:
-        write_times(args.save_times, durations, args.list)
+        write_times(args.save_times, durations, list_names)
         print(f"bgt_run_tests: test times written to {args.save_times}", flush=True)
 
     passed = sum(1 for _, label in results if label == "PASS")
