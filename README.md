@@ -199,7 +199,7 @@ known issues).
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level. In `startup_snr` the block runs its own gain loop, and the leader holds its phase in both |
 | Timing closure at 62.5 MHz is not reached before placement. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -1.29 ns at the slow corner (total -39.8 ns) after 14,497 buffers on the nets above a fanout of 16, and -5.22 ns with the nets unbuffered | two paths still fail after buffering: the timing loop's frequency update, -1.29 ns from a registered decision through the detector tree, the scale, the rounding of the integral step and the clamped frequency adder, and the FFE's gain-trim update, -0.28 ns from the stored gain trim back to itself. Every other unit meets 16 ns (sequencer +0.68 ns, DFE +2.36 ns, echo +5.55 ns, NEXT +5.67 ns). Both paths are updates that the specification computes in one cycle, so closing them needs a stated extra cycle of latency in the loop, or a restructured adder; this is the second attempt at the clock, so the miss is listed here |
-| A step of the partner's clock from -150 to +150 ppm (or back) in DATA makes the follower decide wrongly 90 to 200 cycles after the step and drops the status about 2,500 cycles later | the testbench is not at fault: the partner's time is re-anchored where it stands when the offset changes, so it stays continuous, its symbols are drawn once each in order, and the channel keeps its histories by symbol index, and `afe_loop_model` passes the same step with the phase steered by register. The cause is the loop's TRACK gains (KP_TRACK 7, KI_TRACK 11). The specification's tap-term slope (100 to 130 units per code) gives the detector about 230 per code over four pairs in DATA. With that slope the proportional path corrects 0.007 code per cycle for each code of error and the integral path 1.7e-6 code per cycle per cycle, so the loop is overdamped (damping about 2.7) with a slow time constant of about 3,800 cycles. A step of 300 ppm is 0.0768 code per cycle, which the loop first meets with a phase error of about 0.0768 / 0.007, or 11 codes, and works off only at the slow time constant. The requirement's clocks drift slowly, and `clock_drift` covers that case |
+| A step of the partner's clock from -150 to +150 ppm in DATA makes the follower decide wrongly a few hundred cycles after the step and drops the status about 2,500 cycles later (`clock_step_50m`, listed) | the testbench is not at fault. The partner's time is re-anchored where it stands when the offset changes, its symbols are drawn once each and in order, and the channel keeps its histories by symbol index. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step (-1.0, -0.8, then -2.9 codes from the aligned phase). The loop hardly responds in DATA. In the 550 cycles after the step its frequency `I` moves from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed, so the phase error grows by about 0.07 code per cycle. Pairs 3 and 0 decide wrongly from about 240 cycles after the step, at 16 codes, and the status drops 2,530 cycles after it. The detector gives only 14 to 19 units per code in DATA (from `I` after the step and from the lag in `clock_drift`). The specification's tap-term slope of 100 to 130 units per code would give about 230. Pair 0's first DFE tap rose from 0.70 to 0.80 in those 550 cycles while its FFE taps next to the main tap moved by 0.01, so the DFE takes up the change of the first postcursor that the Mueller-Muller term sees, and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that slope gives a loop time constant of about 2,700 cycles. The earlier figure of 7 codes is the lag about 90 cycles after the step, before any error |
 | The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
 | CI runs longer than the half hour it aims at: the last clean-clone `.ci/run` took 41 minutes on 8 cores (`make test` 1,785 s, `make mutants` 576 s), and `make lint elab formal test mutants_unit` took 48 minutes on 2 cores | the top-level tests themselves need about 26 minutes of simulation on 2 cores, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop and no TRAINING step acquires; the specification states it, and PHY control's own link timer takes the port to IDLE |
