@@ -33,7 +33,8 @@ Top-level tests
 
 ``make test`` runs the reference-model smoke test, the DFE unit testbench and
 the short versions of the top-level tests below. ``make -C dv long`` runs the same
-list with long traffic.
+list with long traffic, together with the tests of
+``dv/tests/bgt_test_list_long.txt``.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -190,6 +191,15 @@ The ``_50m`` tests start the follower at 50 m with the partner at -150 ppm, and
 the ``_full_scale`` tests start at 0 m near full scale as
 ``full_scale_startup_follower`` and ``full_scale_startup_leader`` do.
 
+Every start that reaches DATA has its decisions checked against the partner's
+symbols. The test first finds the delay of each pair over 1,024 cycles, then
+compares 2,000 cycles of decisions (20,000 under ``make -C dv long``) at that
+constant delay and prints the wrong ones per pair. A single wrong decision
+fails the test. Where a test measures something else in DATA, the check runs
+after its own checks, so the stimulus of what it measures is unchanged. In
+``follower_reset`` the check fills the 2,000 cycles before the reset, which
+draw no stimulus of their own.
+
 .. list-table:: Start-up tests
    :header-rows: 1
 
@@ -222,6 +232,39 @@ the ``_full_scale`` tests start at 0 m near full scale as
        before to 63 cycles after each wrap must all be right, and in each run
        the recorded wraps must equal the interpolator's, the command's and
        CNT_SLIP_FWD and CNT_SLIP_BACK read over APB, in each direction.
+   * - ``clock_step_50m``
+     - the follower at 50 m, started at -150 ppm, in DATA for 14,000 cycles,
+       then the partner's clock steps to +150 ppm for another 14,000 cycles,
+       with the decisions checked throughout and CNT_SLIP against the wraps.
+       A crystal pair never steps, so this test measures the loop's margin
+       rather than a requirement.
+   * - ``clock_drift``
+     - the follower at 50 m, started at -150 ppm, in DATA for 4,000 cycles,
+       then the partner's clock drifts to +150 ppm at 0.00375 ppm per cycle
+       (80,000 cycles, 800,000 under ``make -C dv long``), then 4,000 cycles
+       at +150 ppm. Every decision is checked at the delay found before the
+       drift, every wrap is recorded as in ``phase_wraps_50m``, CNT_SLIP_FWD
+       and CNT_SLIP_BACK must equal the wraps of the command and of the AFE
+       model, and the status must not drop. The partner's phase at the
+       samples is printed as the loop's tracking error.
+   * - ``phase_leader_100m_<code>``
+     - leader start-up at 100 m with AFE.PHASE at ``<code>`` (0 to 112 in
+       steps of 16), the far end and the echo sampled at that channel phase.
+       Loc_rcvr_status must go OK within 300,000 symbols of training start,
+       and the PAM5 SER over 80,000 symbols per pair in DATA (10**6 under
+       ``make -C dv long``) must be at most 1.5 times the SER of the
+       double-precision model at the same phase (``coef_100m_phase<code>.txt``,
+       10**6 symbols per pair). Both error counts are printed. ``make test``
+       runs codes 16 and 80, which sample pair 1 and pair 0 within 6 codes
+       of half a UI off their pulse peaks (the peaks lie at codes 10, 79, 119
+       and 65 for pairs 0 to 3), and ``make -C dv long`` runs the other six.
+   * - ``phase_follower_100m_<code>``
+     - the same for the follower at +150 ppm, with the partner's signal
+       arriving at channel phase ``<code>`` when the follower starts to
+       sample. Because the loop picks its own phase, the SER is taken
+       against the model at its best phase (``coef_100m_best.txt``).
+       ``make test`` runs codes 0 and 48, where pair 3 and pair 2 start
+       within 7 codes of half a UI off their peaks.
    * - ``data_transition``
      - the follower's command moves by at most 4 codes in the 4,096 cycles
        after the change to DATA and the status stays OK (partner at 0 ppm)

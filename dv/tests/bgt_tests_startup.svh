@@ -815,6 +815,8 @@
     bgt_tb_coef_file model_run;
     string model_path;
     string label;
+    string role;
+    string source;
     real model_errors;
     real model_symbols;
     real model_rate;
@@ -825,7 +827,11 @@
     longint ok;
 
     // Load the model's SER run: at this phase for the leader, at its best phase for the follower
-    label = $sformatf("%s 100m, %s phase %0d", role_name(leader), leader ? "AFE" : "partner", phase);
+    // Pick the words by if, because a ternary of two literals pads the shorter one
+    role = role_name(leader);
+    if (leader) source = "AFE";
+    else source = "partner";
+    label = $sformatf("%s 100m, %s phase %0d", role, source, phase);
     model_run = new();
     model_path = leader ? $sformatf("%s/coef_100m_phase%0d.txt", env.channel_dir, phase)
                         : {env.channel_dir, "/coef_100m_best.txt"};
