@@ -246,7 +246,8 @@ draw no stimulus of their own.
        drift, every wrap is recorded as in ``phase_wraps_50m``, CNT_SLIP_FWD
        and CNT_SLIP_BACK must equal the wraps of the command and of the AFE
        model, and the status must not drop. The partner's phase at the
-       samples is printed as the loop's tracking error.
+       samples is printed as the loop's tracking error. The test runs with
+       the seed of ``startup_follower_50m``, so it starts as that test does.
    * - ``phase_leader_100m_<code>``
      - leader start-up at 100 m with AFE.PHASE at ``<code>`` (0 to 112 in
        steps of 16), the far end and the echo sampled at that channel phase.

@@ -138,6 +138,7 @@ The figures come from one `make test` run of the current design (seeds of
 | The same, follower at 0 m near full scale, partner at +150 ppm | at most 300,000 symbols | 47,332 symbols, 30.2 to 35.8 dB in DATA, 16 forward and 9 backward wraps | `make test` (`full_scale_startup_follower`) |
 | Phase wraps of the loop-timed follower at 0 m near full scale, partner at +150 ppm, then a new start at -150 ppm | every wrap absorbed, slip counters equal to the wraps | 3 forward and 3 backward wraps, each between two cycles, 80,000 decisions per run and 592 around each wrap with none wrong, CNT_SLIP equal to the wraps of the port and the interpolator | `make test` (`phase_wraps_full_scale`) |
 | Follower's phase command at the change from TRAINING to DATA, 50 m, partner at -150 ppm | a few codes, status stays OK | at most 1.6 codes off the partner's clock over 4,096 cycles of DATA (the test's limit is 4), no status drop | `make test` (`data_transition_50m`) |
+| Decisions of the loop-timed follower at 50 m while the partner's clock drifts from -150 to +150 ppm at 0.00375 ppm per cycle (234 ppm per ms), from the start of `startup_follower_50m` | every decision right at a constant delay, no status drop, CNT_SLIP equal to the wraps | 704,000 decisions with none wrong, 8 forward and 8 backward wraps, each count equal in CNT_SLIP, the command and the AFE model, status held. The partner's phase at the samples stayed within -6.4 to +0.9 codes of the aligned phase | `make test` (`clock_drift`) |
 | Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles (pairs 1 and 2 near 6.4 and 8.8 dB); phase 80: OK after 282,870 symbols, then 1,589 errors in 320,000 decisions (4.97e-3) against the model's 0 in 4,000,000 (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
 | The same, follower at +150 ppm with the partner arriving at channel phase 0 and 48 | OK within 300,000 symbols, then SER within 1.5 times the model at its best phase | no OK, the follower stays in SILENT with pair 0 (phase 0) or pairs 1 and 3 (phase 48) between 13.8 and 17.3 dB; the model makes 0 errors in 4,000,000 at its best phase (missed) | `make test` (`phase_follower_100m_0`, `phase_follower_100m_48`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
@@ -202,10 +203,11 @@ known issues).
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level. In `startup_snr` the block runs its own gain loop, and the leader holds its phase in both |
 | Timing closure at 62.5 MHz is not reached before placement. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -1.29 ns at the slow corner (total -39.8 ns) after 14,497 buffers on the nets above a fanout of 16, and -5.22 ns with the nets unbuffered | two paths still fail after buffering: the timing loop's frequency update, -1.29 ns from a registered decision through the detector tree, the scale, the rounding of the integral step and the clamped frequency adder, and the FFE's gain-trim update, -0.28 ns from the stored gain trim back to itself. Every other unit meets 16 ns (sequencer +0.68 ns, DFE +2.36 ns, echo +5.55 ns, NEXT +5.67 ns). Both paths are updates that the specification computes in one cycle, so closing them needs a stated extra cycle of latency in the loop, or a restructured adder; this is the second attempt at the clock, so the miss is listed here |
 | A step of the partner's clock from -150 to +150 ppm in DATA makes the follower decide wrongly a few hundred cycles after the step and drops the status about 2,500 cycles later (`clock_step_50m`, listed) | the testbench is not at fault. The partner's time is re-anchored where it stands when the offset changes, its symbols are drawn once each and in order, and the channel keeps its histories by symbol index. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step (-1.0, -0.8, then -2.9 codes from the aligned phase). The loop hardly responds in DATA. In the 550 cycles after the step its frequency `I` moves from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed, so the phase error grows by about 0.07 code per cycle. Pairs 3 and 0 decide wrongly from about 240 cycles after the step, at 16 codes, and the status drops 2,530 cycles after it. The detector gives only 14 to 19 units per code in DATA (from `I` after the step and from the lag in `clock_drift`). The specification's tap-term slope of 100 to 130 units per code would give about 230. Pair 0's first DFE tap rose from 0.70 to 0.80 in those 550 cycles while its FFE taps next to the main tap moved by 0.01, so the DFE takes up the change of the first postcursor that the Mueller-Muller term sees, and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that slope gives a loop time constant of about 2,700 cycles. The earlier figure of 7 codes is the lag about 90 cycles after the step, before any error |
+| The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the clock step above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from the pair that is still converging at OK, as in `startup_leader_50m` |
 | The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 reaches OK within the target but makes 1,589 errors in 320,000 decisions, against none of the model at that phase. The other six phases per role run only under `make -C dv long`, which has not been run | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
 | Decision checks added after the start-ups found errors in a test that had passed: `data_transition_50m` makes 1 wrong decision in 16,000 (pair 0, about 5,900 cycles after DATA), and is listed | pair 0 enters DATA at about 15 dB and is still converging, as in `startup_leader_50m`. In `role_change_full_scale` the check after the first start passes, but the 3,536 cycles it adds move the later starts, and the change to follower now stalls in step 7 instead of the change back to leader failing |
 | The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
-| CI runs longer than the half hour it aims at: the last clean-clone `.ci/run` took 41 minutes on 8 cores (`make test` 1,785 s, `make mutants` 576 s), and `make lint elab formal test mutants_unit` took 48 minutes on 2 cores. `clock_step_50m`, `clock_drift` and the four phase tests add 84, 122 and 141 to 190 s each, about 890 s of simulation | the top-level tests themselves need about 26 minutes of simulation on 2 cores, and no test is shortened to save time |
+| CI runs longer than the half hour it aims at: the last clean-clone `.ci/run` took 41 minutes on 8 cores (`make test` 1,785 s, `make mutants` 576 s), and `make lint elab formal test mutants_unit` took 48 minutes on 2 cores. `clock_step_50m`, `clock_drift` and the four phase tests add 84, 95 and 141 to 190 s each, about 860 s of simulation | the top-level tests themselves need about 26 minutes of simulation on 2 cores, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop and no TRAINING step acquires; the specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | stated in the specification; TARGET is 0 at reset |
 | The restructured sequencer average (both symbols folded into one sum, +1.9 ns in unit synthesis) is not in the design | its equivalence proof with the current version did not finish (ABC and bitwuzla timed out on the squares), and an unproven change is not taken |
