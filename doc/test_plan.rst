@@ -200,6 +200,15 @@ after its own checks, so the stimulus of what it measures is unchanged. In
 ``follower_reset`` the check fills the 2,000 cycles before the reset, which
 draw no stimulus of their own.
 
+You can follow the timing loop of any test that checks decisions with
+``+CLOCK_TRACE=N``. Every ``N`` cycles while the check runs, the testbench
+prints the partner's clock offset, the partner's phase at the samples in codes
+from the phase at which the decisions were aligned, the loop's ``I``, ``PHI``
+and mean ``D`` from the reference model, the tap terms, and per pair the wrong
+decisions, the RMS and largest distance of the soft symbol from the sent level,
+the MSE and the taps ``c[3]``, ``c[5]`` and ``d[1]``. The partner's phase comes
+from the testbench alone, so it shows the loop's real lag.
+
 .. list-table:: Start-up tests
    :header-rows: 1
 
