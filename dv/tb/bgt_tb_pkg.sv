@@ -89,8 +89,8 @@ package bgt_tb_pkg;
       32'h0008_0E60,
       32'h0008_0F03,
       32'h0008_0F03,
-      32'h0020_0C1F,
-      32'h0000_241F,
+      32'h0020_4C1F,
+      32'h0000_641F,
       32'h0010_0020,
       32'h0020_0103,
       32'h0010_1103,
@@ -101,7 +101,7 @@ package bgt_tb_pkg;
       32'h0000_241F
   };
   localparam int unsigned TIMERS_RESET = 32'h0400_0004;
-  localparam int unsigned STATUS_HOLD_RESET = 32'h0800_0800;
+  localparam int unsigned STATUS_HOLD_RESET = 32'h0800_2000;
   localparam int unsigned HOLD_TIMES_RESET = 32'h0100_0400;
 
   typedef enum int {
