@@ -55,12 +55,14 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
   source, timing and gain-loop modes), far-end detection for the leader, MSE,
   signal and residual averages per pair, Loc_rcvr_status with hold times and
   thresholds per symbol set, minwait and maxwait, warm and cold restart, a
-  retrain command, and an overload hold-off that follows each rail sample
-  through the pipeline.
+  retrain command, an overload hold-off that follows each rail sample
+  through the pipeline, and a per-pair gate that holds a pair's FFE, DFE and
+  gain trim in the gated steps until its MSE falls below MSE_GATE.
 - Timing recovery: Mueller-Muller detector over a register mask of pairs,
   with a term from the DFE's first tap and the FFE taps next to the main tap,
   weighted by the decisions, that gives the loop its lock point while the FFE
-  adapts; a second-order loop with acquire and track gains, a frequency
+  adapts; the detector sum and the scaled error registered ahead of the loop
+  update; a second-order loop with acquire and track gains, a frequency
   limit, a modular phase with 16 fraction bits, a command slewed one code per
   cycle, slips counted each way. The loop coasts while every counted pair
   fails. The leader holds its programmed phase.
