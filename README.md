@@ -200,7 +200,6 @@ known issues).
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level. In `startup_snr` the block runs its own gain loop, and the leader holds its phase in both |
 | Timing closure at 62.5 MHz is not reached before placement. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -1.29 ns at the slow corner (total -39.8 ns) after 14,497 buffers on the nets above a fanout of 16, and -5.22 ns with the nets unbuffered | two paths still fail after buffering: the timing loop's frequency update, -1.29 ns from a registered decision through the detector tree, the scale, the rounding of the integral step and the clamped frequency adder, and the FFE's gain-trim update, -0.28 ns from the stored gain trim back to itself. Every other unit meets 16 ns (sequencer +0.68 ns, DFE +2.36 ns, echo +5.55 ns, NEXT +5.67 ns). Both paths are updates that the specification computes in one cycle, so closing them needs a stated extra cycle of latency in the loop, or a restructured adder; this is the second attempt at the clock, so the miss is listed here |
 | A step of the partner's clock from -150 to +150 ppm (or back) in DATA makes the follower decide wrongly 90 to 200 cycles after the step and drops the status about 2,500 cycles later | seen in runs of the new wrap tests before they were changed to two starts at opposite offsets; not a test in the suite, because the requirement's clocks drift slowly. The loop's phase error after 90 cycles is only about 7 codes, so the early errors are not explained yet |
-| `reg_header` fails: `include/bgt_regs.h` and the documents carry MSE_GATE, STEP_CTRL.GATE and the new reset values of steps 6 and 7, MSE_OK_TRAINING and STATUS_HOLD (listed) | they come from the start-up study in the double-precision model (`make -C dv study`, see the test plan), and the RTL and the reference model do not have them yet |
 | In the double-precision start-up study the leader fails wherever a pair's eye is closed at its fixed phase (with the reset registers 4 of 12 grid points at 0 m, 10 of 12 at 50 m and all 12 at 100 m), and the follower at 100 m stays in SILENT | no candidate mechanism was found for the closed eye; the test plan lists the ones rejected and the grid figures |
 | The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
 | CI runs longer than the half hour it aims at: the last clean-clone `.ci/run` took 41 minutes on 8 cores (`make test` 1,785 s, `make mutants` 576 s), and `make lint elab formal test mutants_unit` took 48 minutes on 2 cores | the top-level tests themselves need about 26 minutes of simulation on 2 cores, and no test is shortened to save time |
