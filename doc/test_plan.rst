@@ -33,7 +33,8 @@ Top-level tests
 
 ``make test`` runs the reference-model smoke test, the DFE unit testbench and
 the short versions of the top-level tests below. ``make -C dv long`` runs the same
-list with long traffic.
+list with long traffic, together with the tests of
+``dv/tests/bgt_test_list_long.txt``.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -190,6 +191,24 @@ The ``_50m`` tests start the follower at 50 m with the partner at -150 ppm, and
 the ``_full_scale`` tests start at 0 m near full scale as
 ``full_scale_startup_follower`` and ``full_scale_startup_leader`` do.
 
+Every start that reaches DATA has its decisions checked against the partner's
+symbols. The test first finds the delay of each pair over 1,024 cycles, then
+compares 2,000 cycles of decisions (20,000 under ``make -C dv long``) at that
+constant delay and prints the wrong ones per pair. A single wrong decision
+fails the test. Where a test measures something else in DATA, the check runs
+after its own checks, so the stimulus of what it measures is unchanged. In
+``follower_reset`` the check fills the 2,000 cycles before the reset, which
+draw no stimulus of their own.
+
+You can follow the timing loop of any test that checks decisions with
+``+CLOCK_TRACE=N``. Every ``N`` cycles while the check runs, the testbench
+prints the partner's clock offset, the partner's phase at the samples in codes
+from the phase at which the decisions were aligned, the loop's ``I``, ``PHI``
+and mean ``D`` from the reference model, the tap terms, and per pair the wrong
+decisions, the RMS and largest distance of the soft symbol from the sent level,
+the MSE and the taps ``c[3]``, ``c[5]`` and ``d[1]``. The partner's phase comes
+from the testbench alone, so it shows the loop's real lag.
+
 .. list-table:: Start-up tests
    :header-rows: 1
 
@@ -222,6 +241,40 @@ the ``_full_scale`` tests start at 0 m near full scale as
        before to 63 cycles after each wrap must all be right, and in each run
        the recorded wraps must equal the interpolator's, the command's and
        CNT_SLIP_FWD and CNT_SLIP_BACK read over APB, in each direction.
+   * - ``clock_step_50m``
+     - the follower at 50 m, started at -150 ppm, in DATA for 14,000 cycles,
+       then the partner's clock steps to +150 ppm for another 14,000 cycles,
+       with the decisions checked throughout and CNT_SLIP against the wraps.
+       A crystal pair never steps, so this test measures the loop's margin
+       rather than a requirement.
+   * - ``clock_drift``
+     - the follower at 50 m, started at -150 ppm, in DATA for 4,000 cycles,
+       then the partner's clock drifts to +150 ppm at 0.00375 ppm per cycle
+       (80,000 cycles, 800,000 under ``make -C dv long``), then 4,000 cycles
+       at +150 ppm. Every decision is checked at the delay found before the
+       drift, every wrap is recorded as in ``phase_wraps_50m``, CNT_SLIP_FWD
+       and CNT_SLIP_BACK must equal the wraps of the command and of the AFE
+       model, and the status must not drop. The partner's phase at the
+       samples is printed as the loop's tracking error. The test runs with
+       the seed of ``startup_follower_50m``, so it starts as that test does.
+   * - ``phase_leader_100m_<code>``
+     - leader start-up at 100 m with AFE.PHASE at ``<code>`` (0 to 112 in
+       steps of 16), the far end and the echo sampled at that channel phase.
+       Loc_rcvr_status must go OK within 300,000 symbols of training start,
+       and the PAM5 SER over 80,000 symbols per pair in DATA (10**6 under
+       ``make -C dv long``) must be at most 1.5 times the SER of the
+       double-precision model at the same phase (``coef_100m_phase<code>.txt``,
+       10**6 symbols per pair). Both error counts are printed. ``make test``
+       runs codes 16 and 80, which sample pair 1 and pair 0 within 6 codes
+       of half a UI off their pulse peaks (the peaks lie at codes 10, 79, 119
+       and 65 for pairs 0 to 3), and ``make -C dv long`` runs the other six.
+   * - ``phase_follower_100m_<code>``
+     - the same for the follower at +150 ppm, with the partner's signal
+       arriving at channel phase ``<code>`` when the follower starts to
+       sample. Because the loop picks its own phase, the SER is taken
+       against the model at its best phase (``coef_100m_best.txt``).
+       ``make test`` runs codes 0 and 48, where pair 3 and pair 2 start
+       within 7 codes of half a UI off their peaks.
    * - ``data_transition``
      - the follower's command moves by at most 4 codes in the 4,096 cycles
        after the change to DATA and the status stays OK (partner at 0 ppm)
@@ -680,6 +733,239 @@ that forms ``D`` (``settings_change``), AFE loads on a running loop and on
 cleared registers (``load_pipeline``), and TIMING_PAIRS changed in traffic
 (``mask_change``).
 
+Coverage
+--------
+
+The testbench that ``make test`` builds is the covered one, so CI builds it
+once. Verilator builds the top-level testbench and both unit testbenches with
+``--coverage-line`` and ``--coverage-user``. Each top-level test writes its own
+data file in ``BUILD_DIR/top/coverage``, and each unit testbench writes
+``coverage.dat`` in its build folder. A failing test ends in ``$fatal``, which
+exits without writing the file, so the cover modules register a DPI hook
+(``dv/cover/bgt_cover_exit.cpp``) that writes it from Verilator's exit
+callbacks. A test killed by the time-out leaves no data. ``COVERAGE=0`` builds
+without coverage, and the mutant targets set it.
+
+``make coverage`` merges the data of the last ``make test`` with
+``verilator_coverage``, which also writes the annotated sources and an lcov
+file to ``BUILD_DIR/coverage``. It then prints the line and branch coverage of
+every RTL file, of every unit and in total against the target of 90%, and the
+hit count of every cover point. It runs ``make test`` first when there is no
+data. It fails when a test of the last run left no data file, when a line of
+the merged data cannot be parsed, when a total is below 90%, when a cover point
+is missing from the data or was never hit, and when an exclusion no longer
+reads the line it was written for.
+
+Lines and branches
+~~~~~~~~~~~~~~~~~~
+
+A line is a source line that one of Verilator's line or branch points lists as
+its statements. A branch is one arm of a decision, which Verilator counts in two
+ways, and both count here:
+
+* its branch points, for both arms of an ``if`` (the implied ``else``
+  included) and both sides of ``?:``,
+* its line points filed under ``if``, ``elsif``, ``else`` and ``case``, which
+  it makes for the arms of some ``if`` chains (the reset arm of a flop, for
+  example) and for every case item, ``default`` included.
+
+Both figures are taken over every instance and both kinds of testbench. A line
+or branch is hit when any instance reached it in any test, so a line reached in
+pair 0 alone counts as covered. The testbenches, the model and the cover modules
+get no line points (``dv/coverage/bgt_coverage.vlt``).
+
+``dv/coverage/exclusions.txt`` lists every excluded file or line range with the
+text of its first line and the reason. Only code that cannot be reached by
+design is excluded. The bound checkers are excluded as a whole, because they
+hold assertions and are not synthesized.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover modules in ``dv/cover`` are bound to the RTL units and have their
+own file lists (``bgt_cover.f`` for the top level, ``bgt_cover_dfe.f`` and
+``bgt_cover_timing.f`` for the unit testbenches). Hits are added up over the
+instances and the testbenches. Every point must be hit at least once.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Module, bound to
+     - Cover points
+     - Event
+   * - ``bgt_ffe_cover``, ``bgt_ffe``
+     - ``ffe_sat_high``, ``ffe_sat_low``
+     - FFE output saturated at the upper and at the lower rail
+   * - ``bgt_ffe_cover``
+     - ``ffe_clamp``
+     - an FFE or gain-trim update clamped
+   * - ``bgt_dfe_cover``, ``bgt_dfe_slicer``
+     - ``sum_sat_high``, ``sum_sat_low``
+     - canceller sum ``y`` saturated at the upper and at the lower rail
+   * - ``bgt_dfe_cover``
+     - ``dfe_clamp``
+     - a DFE update clamped
+   * - ``bgt_dfe_cover``
+     - ``training_set``, ``pam5_set``
+     - slicer on the training and on the PAM5 symbol set
+   * - ``bgt_pair_cover``, ``bgt_pair``
+     - ``echo_clamp``, ``next_clamp``
+     - an echo or NEXT update clamped
+   * - ``bgt_pair_cover``
+     - ``illegal_tx_code``
+     - an illegal TX code replaced by 0
+   * - ``bgt_pair_cover``
+     - ``deskew_cg.delay.value[0]`` to ``[8]``
+     - every deskew value
+   * - ``bgt_bank_cover``, ``bgt_coef_bank`` and ``bgt_cancel_bank``
+     - ``load_clamp``
+     - an APB load clamped to the coefficient range
+   * - ``bgt_bank_cover``
+     - ``load_with_update``
+     - an APB load of a tap in the cycle in which the LMS engine updates it
+   * - ``bgt_seq_cover``, ``bgt_seq``
+     - ``phase_cg.leader``, ``phase_cg.follower``
+     - all twelve phase changes for each role
+   * - ``bgt_seq_cover``
+     - ``step_cg.started.step[0]`` to ``[15]``
+     - every schedule step started
+   * - ``bgt_seq_cover``
+     - ``step_cg.follower_silent``, ``follower_training``, ``leader_training``
+     - every step of the reset schedule followed by the next one in the same
+       phase (0 to 2, 3 to 7 and 8 to 14)
+   * - ``bgt_seq_cover``
+     - ``status_ok``, ``status_not_ok``
+     - Loc_rcvr_status going OK and going NOT_OK
+   * - ``bgt_seq_cover``
+     - ``maxwait_expiry``, ``retrain_command``, ``retrain_counted``
+     - a maxwait expiry, a RETRAIN write and a counted retrain
+   * - ``bgt_seq_cover``
+     - ``holdoff_start``, ``overload_counted``
+     - an overload hold-off starting and an overload counted
+   * - ``bgt_seq_cover``
+     - ``agc_mode_cg.mode``
+     - every gain loop mode
+   * - ``bgt_timing_cover``, ``bgt_timing``
+     - ``timing_mode_cg.mode``
+     - every timing loop mode
+   * - ``bgt_timing_cover``
+     - ``wrap_phase_forward``, ``wrap_phase_backward``
+     - ``PHI`` wrapping forward and backward through 0
+   * - ``bgt_timing_cover``
+     - ``wrap_exact_forward``, ``wrap_exact_backward``
+     - a forward wrap that lands on exactly 0 and a backward wrap that leaves
+       exactly 0, at the boundary of the clock cycle
+   * - ``bgt_timing_cover``
+     - ``slip_forward``, ``slip_backward``, ``command_limit``,
+       ``frequency_clamp``
+     - command slips both ways, a command limit and a frequency clamp
+   * - ``bgt_regs_cover``, ``bgt_apb_regs``
+     - ``error_unmapped_read``, ``error_unmapped_write``,
+       ``error_read_only_write``, ``error_partial_strobe``,
+       ``error_coef_address``
+     - each PSLVERR case: an unmapped read and write, a write to a read-only
+       register, a write with a strobe bit low and READ or LOAD with an
+       invalid COEF_ADDR
+   * - ``bgt_regs_cover``
+     - ``wait_coef_rdata``, ``wait_coef_command``
+     - a COEF_RDATA read and a COEF_CMD write held while BUSY
+
+Cost of coverage
+~~~~~~~~~~~~~~~~
+
+Both top-level testbenches below were built at the same time with 2 build jobs
+each, on a machine that ran a load of 23 to 28 on 8 cores, so the wall times
+say little. The build is dominated by the object that holds the test tasks
+(``Vbgt_tb_top___024root__0.cpp``), which has no coverage points, and its
+compile time did not change. Verilator's own conversion took four times longer.
+The six tests were run side by side on the two builds, one job each, with the
+same channel files.
+
+.. list-table:: Cost of the covered build
+   :header-rows: 1
+
+   * - Build or run
+     - Without coverage
+     - With coverage
+   * - Top-level testbench build, wall time
+     - 3,738 s
+     - 3,155 s
+   * - Compile of the test-task object, compiler CPU time
+     - 15.1 min
+     - 14.4 min
+   * - Verilator conversion, wall time
+     - 63 s
+     - 252 s
+   * - Generated C++
+     - 116 files, 80.4 MB
+     - 198 files, 101.7 MB
+   * - ``ideal_0m``, ``snr_50m``, ``echo_cancel_0m``, ``coef_access``,
+       ``reg_map``, ``drift_echo``
+     - 272 s
+     - 317 s (16% more, 10% to 27% per test)
+
+The whole covered suite took 8,297 s of test time on 3 test jobs (2,822 s of
+``make test`` wall time) under the same load. The 64 tests that
+``dv/tests/bgt_test_times.txt`` also lists took 5,912 s, against 3,085 s there
+on a less loaded machine, so most of that difference is load.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from one ``make test`` and ``make coverage`` run of the
+current design (405 checks passed, 17 known failures, every test wrote its
+data). ``make coverage`` passed all 113 of its checks, and every cover point
+was hit.
+
+.. list-table:: Coverage per unit (``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``agc``
+     - 80 of 80
+     - 36 of 37
+   * - ``common``
+     - 44 of 44
+     - 18 of 18
+   * - ``dfe``
+     - 108 of 118
+     - 35 of 45
+   * - ``echo``
+     - 54 of 61
+     - 20 of 25
+   * - ``ffe``
+     - 117 of 117
+     - 38 of 38
+   * - ``regs``
+     - 361 of 361
+     - 202 of 202
+   * - ``seq``
+     - 158 of 158
+     - 71 of 74
+   * - ``timing``
+     - 138 of 140
+     - 45 of 47
+   * - ``top``
+     - 38 of 38
+     - 11 of 11
+   * - ``txhist``
+     - 27 of 32
+     - 6 of 11
+   * - Total
+     - 1,125 of 1,149 (97.9%)
+     - 482 of 508 (94.9%)
+
+Of the 26 missed branches, 22 are arms that end in a ``return`` in the
+functions of ``bgt_dfe_lms``, ``bgt_dfe_slicer``, ``bgt_cancel_lms``,
+``bgt_timing`` and ``bgt_tx_history``. The tests run those functions, but
+Verilator 5.052 never counts such an arm (a small case with a ``return`` in each arm
+reads 0 in every arm), so they stay in the figures as missed. The other four
+are the hold of a saturating counter at its maximum: the AGC rail run, the
+step timer and the minwait and maxwait timers. Nothing but the checkers is
+excluded.
+
 Formal proofs
 -------------
 
@@ -783,6 +1069,85 @@ specification groups the sum. The proof therefore shows the candidate
 selection, the chaining of the two symbols and the alignment of taps and
 decisions, and the unit testbench and the checker cover the serial sum at full
 width.
+
+Gate-level checks
+-----------------
+
+Two checks run the netlists of ``make synth`` in Icarus Verilog with the IHP
+cell models of the PDK (``sg13g2_stdcell.v`` and ``sg13g2_udp.v``, compiled
+with ``-gno-specify``, so every cell has zero delay). The six block netlists
+of ``BUILD_DIR/syn`` are compiled together as the whole design, and both
+targets stop with a message when one of them is missing. Neither target runs
+in CI.
+
+``make gate_sim`` replays one top-level test into the netlist. It builds the
+top-level testbench (in ``BUILD_DIR/gate/dv`` unless ``GATE_DV_BUILD`` names
+another build) and runs ``GATE_TEST`` (default ``smoke``, seed ``GATE_SEED``
+1) with ``+PORT_RECORD=<file>``. The recorder (``dv/tb/bgt_tb_port_record.svh``)
+then takes the scoreboard's place. It is the scoreboard with its check
+functions extended, so the run and its verdict are unchanged, and it writes
+the input ports of every cycle and, for every output bit that the scoreboard
+checks in that cycle, the value that the reference model expects. A trace is
+only taken from a run that passed. ``dv/gate/bgt_gate_replay.v`` drives the
+recorded inputs into ``bgt_top`` one cycle per line, 1 ns after the rising
+clock edge, and compares the checked bits of every output at the falling edge,
+where the scoreboard samples them. A bit that is X or Z where the model
+expects a value is a mismatch. The testbench prints the first 40 mismatches,
+a closing count and PASSED or FAILED, and the make rule prints the compile and
+run times and the peak memory.
+
+The testbench reaches the block only through its ports, and the AFE, channel
+and partner react to the block's outputs. The replay is therefore exact only
+while the netlist matches the model, which is all that the check needs,
+because any mismatch already fails it. Bits that the scoreboard does not check
+(the AFE ports before the first reset, PRDATA outside an access phase) are not
+compared.
+
+``make gate_reset`` starts the netlist with every net at X, holds ``rst_n``
+low for 5 cycles with the clock running and the inputs idle, and releases it.
+The checks follow the reset section of the specification.
+
+.. list-table:: Reset check
+   :header-rows: 1
+
+   * - Cycles
+     - Outputs
+     - Required
+   * - every cycle in reset
+     - PREADY, RX valid, soft symbols, decisions, DAC words, Loc_rcvr_status
+     - zero
+   * - in reset, from the second clock edge
+     - ``dsp_afe_phase``, ``dsp_afe_gain``
+     - 0 and 32
+   * - 32 cycles after the release
+     - every output, the APB response included
+     - no X or Z bit
+
+The AFE output registers have no reset, so they are not checked before the
+second edge.
+
+Both targets cap the compile and the run at ``GATE_MEMORY_GB`` of virtual
+memory (8 GB by default). On the netlists of ``make synth`` of the current
+design (2.1 million cells) the compile does not fit, and neither check has run
+on the whole netlist. The limit can be raised (``GATE_MEMORY_GB=24``, for
+example) on a machine that has the memory to spare.
+
+.. list-table:: Gate-level runs
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make gate_sim``
+     - ``smoke`` (seed 1) passed in the RTL and 233 cycles were recorded, then
+       the compile stopped by an allocation failure at the 8 GB limit after
+       40 s, no cycle was replayed
+   * - ``make gate_reset``
+     - compile stopped by an allocation failure at the 8 GB limit after 118 s,
+       no check ran
+
+The recorder and the replay testbench have only been run against the RTL. The
+smoke trace replayed into the RTL in Verilator gave no mismatch, and the same
+trace with one expected bit inverted gave exactly one.
 
 Mutants
 -------

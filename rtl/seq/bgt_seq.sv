@@ -29,6 +29,9 @@ module bgt_seq
     output logic          [  NUM_PAIRS-1:0]            seq_reg_overload
 );
 
+  localparam logic [ADAPT_UNITS-1:0] EQUALIZER_UNITS = (ADAPT_UNITS'(1) << ADAPT_FFE)
+      | (ADAPT_UNITS'(1) << ADAPT_DFE) | (ADAPT_UNITS'(1) << ADAPT_GAIN);
+
   phase_e phase_previous;
   logic phase_change;
   logic idle_entry;
@@ -37,6 +40,7 @@ module bgt_seq
   logic schedule_restart;
   logic average_restart;
   logic unit_reinit;
+  logic equalizer_kept;
   logic status_force;
   logic sts_seq_expiry;
   logic sts_seq_far_end;
@@ -47,10 +51,14 @@ module bgt_seq
   logic mode_agc;
   logic mode_agc_down_only;
   logic mode_status_hold;
+  logic mode_gate;
   adapt_ctrl_t source_adapt;
+  logic [NUM_PAIRS-1:0] mse_gated;
   logic [NUM_PAIRS-1:0] ovl_seq_active;
   logic [NUM_PAIRS-1:0] ovl_seq_overloaded;
   logic [NUM_PAIRS-1:0] sts_seq_failing;
+  logic timing_holdoff;
+  logic [1:0] timing_holdoff_delay;
   logic timing_coast;
   logic timing_track_coast;
   logic [NUM_PAIRS-1:0] timing_counted;
@@ -83,7 +91,13 @@ module bgt_seq
   assign status_force = (phs_seq_phase == PHASE_IDLE) || follower_training_entry || sts_seq_expiry
       || reg_seq_retrain;
 
-  assign seq_pair_reinit = {ADAPT_UNITS{unit_reinit}} & ~reg_seq_config.freeze;
+  // Keep the follower's equalizer over a TRAINING restart
+  // Its TRAINING steps gate the FFE, DFE and gain trim by MSE_GATE, and from their initial values no
+  // pair would reach the gate. A cold restart happens in IDLE, so it is never kept.
+  assign equalizer_kept = (phs_seq_phase == PHASE_TRAINING) && (phs_seq_role == ROLE_FOLLOWER);
+
+  assign seq_pair_reinit = {ADAPT_UNITS{unit_reinit}} & ~reg_seq_config.freeze
+      & ~({ADAPT_UNITS{equalizer_kept}} & EQUALIZER_UNITS);
   assign seq_tr_reinit = cold_restart;
   assign seq_agc_reinit = cold_restart;
 
@@ -113,24 +127,43 @@ module bgt_seq
     mode_agc = sch_seq_step.ctrl.agc;
     mode_agc_down_only = sch_seq_step.ctrl.agc_down_only;
     mode_status_hold = sch_seq_step.ctrl.status_hold;
+    mode_gate = sch_seq_step.ctrl.gate;
     if (reg_seq_config.software) begin
       mode_timing = reg_seq_config.software_ctrl.timing;
       mode_agc = reg_seq_config.software_ctrl.agc;
       mode_agc_down_only = reg_seq_config.software_ctrl.agc_down_only;
       mode_status_hold = 1'b0;
+      mode_gate = 1'b0;
     end
   end
 
   // Gate the adaptation of each pair
+  // The MSE gate reads the average held in this cycle, as the hold-off does, so a pair adapts
+  // again in the cycle after its average falls below MSE_GATE.
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_adapt
+    assign mse_gated[pair] = mode_gate && (seq_reg_average[pair].mse >= reg_seq_config.mse_gate);
+
     assign seq_pair_adapt_ctrl[pair].enable = source_adapt.enable & ~reg_seq_config.freeze
-        & ~{ADAPT_UNITS{ovl_seq_active[pair]}};
+        & ~{ADAPT_UNITS{ovl_seq_active[pair]}} & ~({ADAPT_UNITS{mse_gated[pair]}} & EQUALIZER_UNITS);
     assign seq_pair_adapt_ctrl[pair].residual = source_adapt.residual;
     assign seq_pair_adapt_ctrl[pair].step = source_adapt.step;
   end
 
+  // Delay the hold-off coast by the detector pipeline
+  // The loop update at the end of cycle c uses the detector sums of cycle c - 2, so it coasts when
+  // a timing pair was held off then.
+  assign timing_holdoff = |(ovl_seq_active & reg_seq_config.timing_pairs);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_holdoff_delay <= '0;
+    end else begin
+      timing_holdoff_delay <= {timing_holdoff_delay[0], timing_holdoff};
+    end
+  end
+
   // Set the timing mode
-  assign timing_coast = |(ovl_seq_active & reg_seq_config.timing_pairs);
+  assign timing_coast = timing_holdoff_delay[1];
   assign timing_counted = reg_seq_config.timing_pairs & reg_seq_config.status_pairs;
   assign timing_track_coast = (timing_counted != '0)
       && ((sts_seq_failing & timing_counted) == timing_counted) && (phs_seq_phase != PHASE_IDLE);

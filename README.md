@@ -55,12 +55,14 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
   source, timing and gain-loop modes), far-end detection for the leader, MSE,
   signal and residual averages per pair, Loc_rcvr_status with hold times and
   thresholds per symbol set, minwait and maxwait, warm and cold restart, a
-  retrain command, and an overload hold-off that follows each rail sample
-  through the pipeline.
+  retrain command, an overload hold-off that follows each rail sample
+  through the pipeline, and a per-pair gate that holds a pair's FFE, DFE and
+  gain trim in the gated steps until its MSE falls below MSE_GATE.
 - Timing recovery: Mueller-Muller detector over a register mask of pairs,
   with a term from the DFE's first tap and the FFE taps next to the main tap,
   weighted by the decisions, that gives the loop its lock point while the FFE
-  adapts; a second-order loop with acquire and track gains, a frequency
+  adapts; the detector sum and the scaled error registered ahead of the loop
+  update; a second-order loop with acquire and track gains, a frequency
   limit, a modular phase with 16 fraction bits, a command slewed one code per
   cycle, slips counted each way. The loop coasts while every counted pair
   fails. The leader holds its programmed phase.
@@ -88,7 +90,8 @@ with the ihp-sg13g2 platform.
 
 | Command | What it does |
 |---|---|
-| `make test` | unit and top-level tests against the reference model |
+| `make test` | unit and top-level tests against the reference model, on testbenches built with coverage |
+| `make coverage` | line and branch coverage of the RTL over the last `make test` (which it runs first if it has no data) against 90%, and the hit count of every cover point, as described in the test plan |
 | `make lint` | Verilator `-Wall` and slang on the whole design and every unit |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the deskew, phase command, event counter, APB slave and DFE lookahead |
@@ -96,10 +99,12 @@ with the ihp-sg13g2 platform.
 | `make -C dv long` | the top-level tests with long traffic and the full SER run |
 | `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its check, the rows of one testbench from one shared build (`MUTANT_IDS=4,6` selects rows) |
 | `make mutants_unit`, `make mutants_top` | only the mutants caught by a unit testbench, or only those caught by a top-level test |
+| `make gate_sim` | replay of one recorded top-level test (`GATE_TEST`, default `smoke`) into the netlists of `make synth` in Icarus, not in CI |
+| `make gate_reset` | reset of the netlists of `make synth` from an all-X start in Icarus, not in CI |
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
-runs `make lint elab formal test mutants`, so every row of the mutant table,
-the two eqy proofs included, runs in CI. On 2 cores of a shared machine
+runs `make lint elab formal test coverage mutants`, so every row of the mutant
+table, the two eqy proofs included, runs in CI. On 2 cores of a shared machine
 `make lint elab formal test mutants_unit` took 48 minutes, of which the
 top-level tests took 26 and their testbench build 12.
 
@@ -116,6 +121,7 @@ The figures come from one `make test` run of the current design (seeds of
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Slicer SNR at 0 m with ideal coefficients, against the double model | within 0.5 dB | -0.21 to -0.05 dB (39.3 to 39.9 dB) | `make test` (`snr_0m`) |
+| Line and branch coverage of the RTL, checkers excluded, and the test plan's cover points | 90% each, every point hit | 97.9% of lines, 94.9% of branches, every point hit | `make coverage` |
 | Slicer SNR at 50 m, the same | within 0.5 dB | -0.17 to +0.08 dB (30.2 to 31.1 dB) | `make test` (`snr_50m`) |
 | Slicer SNR at 100 m, the same | within 0.5 dB | -0.09 to +0.05 dB (23.0 to 23.4 dB) | `make test` (`snr_100m`) |
 | Residual echo plus NEXT at 0 m, ideal coefficients, ADC quantization excluded | 45 dB below input | 53.8 to 55.8 dB (45.4 to 45.5 dB with ADC quantization counted) | `make test` (`echo_cancel_0m`) |
@@ -138,6 +144,9 @@ The figures come from one `make test` run of the current design (seeds of
 | The same, follower at 0 m near full scale, partner at +150 ppm | at most 300,000 symbols | 47,332 symbols, 30.2 to 35.8 dB in DATA, 16 forward and 9 backward wraps | `make test` (`full_scale_startup_follower`) |
 | Phase wraps of the loop-timed follower at 0 m near full scale, partner at +150 ppm, then a new start at -150 ppm | every wrap absorbed, slip counters equal to the wraps | 3 forward and 3 backward wraps, each between two cycles, 80,000 decisions per run and 592 around each wrap with none wrong, CNT_SLIP equal to the wraps of the port and the interpolator | `make test` (`phase_wraps_full_scale`) |
 | Follower's phase command at the change from TRAINING to DATA, 50 m, partner at -150 ppm | a few codes, status stays OK | at most 1.6 codes off the partner's clock over 4,096 cycles of DATA (the test's limit is 4), no status drop | `make test` (`data_transition_50m`) |
+| Decisions of the loop-timed follower at 50 m while the partner's clock drifts from -150 to +150 ppm at 0.00375 ppm per cycle (234 ppm per ms), from the start of `startup_follower_50m` | every decision right at a constant delay, no status drop, CNT_SLIP equal to the wraps | 704,000 decisions with none wrong, 8 forward and 8 backward wraps, each count equal in CNT_SLIP, the command and the AFE model, status held. The partner's phase at the samples stayed within -6.4 to +0.9 codes of the aligned phase | `make test` (`clock_drift`) |
+| Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles (pairs 1 and 2 near 6.4 and 8.8 dB); phase 80: OK after 282,870 symbols, then 1,589 errors in 320,000 decisions (4.97e-3) against the model's 0 in 4,000,000 (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
+| The same, follower at +150 ppm with the partner arriving at channel phase 0 and 48 | OK within 300,000 symbols, then SER within 1.5 times the model at its best phase | no OK, the follower stays in SILENT with pair 0 (phase 0) or pairs 1 and 3 (phase 48) between 13.8 and 17.3 dB; the model makes 0 errors in 4,000,000 at its best phase (missed) | `make test` (`phase_follower_100m_0`, `phase_follower_100m_48`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
 | Deliberate test bugs of `dv/mutants/mutants.tsv` caught | every row killed or proven equivalent, at most two waived | 28 of 30 killed, rows 7 and 27 proven equivalent with eqy, none waived, in 686 s | `make mutants` |
 
@@ -173,6 +182,11 @@ timing detector, and buffers the nets above a fanout of 16 before timing:
 loop and -0.28 ns in the FFE's gain trim, every other unit positive (see the
 known issues).
 
+The gate-level checks (`make gate_sim`, `make gate_reset`) have not passed on
+the whole netlist yet. On the netlists of `make synth` of the current design,
+the Icarus compile of `make gate_reset` stopped with an allocation failure at
+its 8 GB limit after 118 s, so neither check ran (see the known issues).
+
 ## Repository
 
 | Folder | Contents |
@@ -180,7 +194,8 @@ known issues).
 | `rtl/` | one folder per unit with its `.f` lists, `rtl/top/bgt_top.f` for the whole design |
 | `dv/model/` | fixed-point reference model and port-level scoreboard |
 | `dv/tb/`, `dv/tests/` | testbench with the cable channel, the loop-timed AFE and ADC, DAC, link partner, PHY-control model and APB host, and the top-level tests |
-| `dv/scripts/` | channel generator, double-precision MMSE and LMS models (NumPy, SciPy), test runner, mutant script |
+| `dv/scripts/` | channel generator, double-precision MMSE and LMS models (NumPy, SciPy), test runner, mutant script, coverage report |
+| `dv/cover/`, `dv/coverage/` | cover modules bound to the RTL units with their file lists, the coverage configuration and the exclusions |
 | `dv/unit/dfe/`, `dv/unit/timing/` | unit testbenches of the DFE lookahead and of the timing loop |
 | `dv/mutants/` | the table of deliberate test bugs and a wrapper for one of its eqy proofs |
 | `doc/` | specification, interface, test plan, design review |
@@ -196,22 +211,26 @@ known issues).
 | The leader does not reach OK at 100 m, and at 50 m pair 0 still makes decision errors shortly after OK (`startup_leader_50m`, `startup_leader_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at the leader's fixed phase two nearly equal samples at pair 0's pulse peak close the eye at the start of acquisition, and an FFE adapting on such decisions falls into a state of least output power. Holding the FFE in step 12 fixed 0 m and 50 m in the double-precision model and at the top level; 100 m is still stuck in the model too. A main-tap position per pair does not help, because the starting delay moves with it. Other starts were tried in the double-precision LMS model: a starting DFE tap 1, a slower FFE step, updates on the outer decisions only and short maxwait retries left pair 0 stuck. A reset FFE with tap 5 at -0.5 brought the leader up at 100 m in the model, but at the top level it kept the follower at 50 m and near full scale in SILENT, because the timing detector's tap term starts biased by it, and in the model it lowered the SNR reached at 0 m and 50 m, so it is not taken. The best figure at 100 m is pair 0 near 7 dB with pairs 1 to 3 near 20 dB (`startup_leader_100m`) |
 | `role_change` fails: with the halved schedule both changes reach DATA with a pair still converging (13.8 and 14.7 dB) and make decision errors soon after, and in `role_change_full_scale` the change back to leader leaves pair 0 at 6.2 dB (listed) | Loc_rcvr_status goes OK in TRAINING once every pair is below MSE_OK_TRAINING, which is about 15 dB at reset, and PAM5 at 15 dB has a symbol error rate of a few percent. Raising MSE_OK_TRAINING and MSE_OK_PAM5 to 22 dB (0x0003_3B00) made `role_change` and `startup_leader_50m` pass but stalled `startup_follower_50m` in step 7, the fault above, so the reset values are unchanged. The stuck pair of `role_change_full_scale` is the leader's fixed-phase fault below |
 | The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at 50 m neither LMS run settles within 65,536 cycles of DATA (pair 0 of the follower run, pair 3 of the leader run), and the block is 0.6 to 0.7 dB below the follower run on its settled pairs 1 and 2 and 1.48 dB below the leader run on pair 2. At 100 m the block's pairs 0 and 2 end 6 to 9 dB below the settled follower run while matching the fixed-point reference model bit for bit, and in the leader start-up the block and the model both hold pair 0 near 7.2 dB without reaching DATA, so that comparison says nothing |
+| `make gate_sim` and `make gate_reset` have not run on the whole netlist: the Icarus compile of the six joined netlists stops at the `GATE_MEMORY_GB` limit (8 GB by default) | Icarus holds several kilobytes per cell instance while it compiles, and the four pairs make about 2.1 million instances. The limit can be raised on a machine with the memory to spare, but the replay of `smoke` will then also take a long time |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
 | The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level. In `startup_snr` the block runs its own gain loop, and the leader holds its phase in both |
 | Timing closure at 62.5 MHz is not reached before placement. The second `make synth` run gave 2,119,227 cells (46,240 flops) and a worst setup slack of -1.29 ns at the slow corner (total -39.8 ns) after 14,497 buffers on the nets above a fanout of 16, and -5.22 ns with the nets unbuffered | two paths still fail after buffering: the timing loop's frequency update, -1.29 ns from a registered decision through the detector tree, the scale, the rounding of the integral step and the clamped frequency adder, and the FFE's gain-trim update, -0.28 ns from the stored gain trim back to itself. Every other unit meets 16 ns (sequencer +0.68 ns, DFE +2.36 ns, echo +5.55 ns, NEXT +5.67 ns). Both paths are updates that the specification computes in one cycle, so closing them needs a stated extra cycle of latency in the loop, or a restructured adder; this is the second attempt at the clock, so the miss is listed here |
-| A step of the partner's clock from -150 to +150 ppm (or back) in DATA makes the follower decide wrongly 90 to 200 cycles after the step and drops the status about 2,500 cycles later | seen in runs of the new wrap tests before they were changed to two starts at opposite offsets; not a test in the suite, because the requirement's clocks drift slowly. The loop's phase error after 90 cycles is only about 7 codes, so the early errors are not explained yet |
-| `reg_header` fails: `include/bgt_regs.h` and the documents carry MSE_GATE, STEP_CTRL.GATE and the new reset values of steps 6 and 7, MSE_OK_TRAINING and STATUS_HOLD (listed) | they come from the start-up study in the double-precision model (`make -C dv study`, see the test plan), and the RTL and the reference model do not have them yet |
+| A step of the partner's clock from -150 to +150 ppm in DATA makes the follower decide wrongly a few hundred cycles after the step and drops the status about 2,500 cycles later (`clock_step_50m`, listed) | the testbench is not at fault. The partner's time is re-anchored where it stands when the offset changes, its symbols are drawn once each and in order, and the channel keeps its histories by symbol index. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step (-1.0, -0.8, then -2.9 codes from the aligned phase). The loop hardly responds in DATA. In the 550 cycles after the step its frequency `I` moves from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed, so the phase error grows by about 0.07 code per cycle. Pairs 3 and 0 decide wrongly from about 240 cycles after the step, at 16 codes, and the status drops 2,530 cycles after it. The detector gives only 14 to 19 units per code in DATA (from `I` after the step and from the lag in `clock_drift`). The specification's tap-term slope of 100 to 130 units per code would give about 230. Pair 0's first DFE tap rose from 0.70 to 0.80 in those 550 cycles while its FFE taps next to the main tap moved by 0.01, so the DFE takes up the change of the first postcursor that the Mueller-Muller term sees, and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that slope gives a loop time constant of about 2,700 cycles. The earlier figure of 7 codes is the lag about 90 cycles after the step, before any error |
+| The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the clock step above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from the pair that is still converging at OK, as in `startup_leader_50m` |
+| The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 reaches OK within the target but makes 1,589 errors in 320,000 decisions, against none of the model at that phase. The other six phases per role run only under `make -C dv long`, which has not been run | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
+| Decision checks added after the start-ups found errors in a test that had passed: `data_transition_50m` makes 1 wrong decision in 16,000 (pair 0, about 5,900 cycles after DATA), and is listed | pair 0 enters DATA at about 15 dB and is still converging, as in `startup_leader_50m`. In `role_change_full_scale` the check after the first start passes, but the 3,536 cycles it adds move the later starts, and the change to follower now stalls in step 7 instead of the change back to leader failing |
 | In the double-precision start-up study the leader fails wherever a pair's eye is closed at its fixed phase (with the reset registers 4 of 12 grid points at 0 m, 10 of 12 at 50 m and all 12 at 100 m), and the follower at 100 m stays in SILENT | no candidate mechanism was found for the closed eye; the test plan lists the ones rejected and the grid figures |
 | The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
-| CI runs longer than the half hour it aims at: the last clean-clone `.ci/run` took 41 minutes on 8 cores (`make test` 1,785 s, `make mutants` 576 s), and `make lint elab formal test mutants_unit` took 48 minutes on 2 cores | the top-level tests themselves need about 26 minutes of simulation on 2 cores, and no test is shortened to save time |
+| CI runs longer than the half hour it aims at: the last clean-clone `.ci/run` took 41 minutes on 8 cores (`make test` 1,785 s, `make mutants` 576 s), and `make lint elab formal test mutants_unit` took 48 minutes on 2 cores. `clock_step_50m`, `clock_drift` and the four phase tests add 84, 95 and 141 to 190 s each, about 860 s of simulation | the top-level tests themselves need about 26 minutes of simulation on 2 cores, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop and no TRAINING step acquires; the specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | stated in the specification; TARGET is 0 at reset |
 | The restructured sequencer average (both symbols folded into one sum, +1.9 ns in unit synthesis) is not in the design | its equivalence proof with the current version did not finish (ABC and bitwuzla timed out on the squares), and an unproven change is not taken |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
-| Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs have not | time |
+| Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
 | `make pnr` and the coverage target are not built | the timing closure and the start-up at every length come first |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
 | The reset values of the gain-loop band and the status thresholds are first estimates | they are registers; they have been checked on the leader at 0 and 50 m, the follower at 50 m and in the double-precision model |
+| Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed; writing a result variable in those functions and returning it once would make them count |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
