@@ -416,9 +416,11 @@ covers no case.
        "every unfrozen unit is reinitialized," by "every unfrozen unit is
        reinitialized, except the FFE, DFE and gain trim in the follower's
        TRAINING,".
-     - Not covered. The RTL has no gate yet, and ``maxwait`` and
-       ``freeze_restarts`` check the reinitialization, not a later
-       qualification.
+     - ``freeze_restarts`` checks that a follower keeps its FFE, DFE and gain
+       trim over a maxwait expiry in TRAINING, the reference model's smoke
+       cases check both roles at an expiry and at RETRAIN in each phase, and
+       the sequencer checker asserts the reinitialization of every unit. A
+       later qualification after such a restart is not covered by a test.
    * - 44
      - A rail sample of a timing pair on the port in cycle ``s`` holds the
        pair off in cycles ``s + 7`` to ``s + 21``, and the loop coasts in those
@@ -438,8 +440,11 @@ covers no case.
        coasts if the pair is in TIMING_PAIRS" by "and the timing updates at
        the end of cycles ``c + 9`` to ``c + 23``, which use the detector sums
        of these cycles, coast if the pair is in TIMING_PAIRS".
-     - Not covered. ``overload_coast`` checks that the loop coasts during a
-       burst, not the two updates after the hold-off.
+     - ``overload_coast`` and ``sustained_overload`` compare the phase and
+       frequency with the reference model in every cycle, whose smoke cases
+       check the coast two cycles after the hold-off starts and ends and a
+       change of TIMING_PAIRS during it. The sequencer checker asserts the
+       delayed coast.
    * - 45
      - In step 6 one pair reaches 11 dB while the other three stay at 6 to
        8 dB. No pair passes MSE_GATE, so by the gate's own reason none of the
