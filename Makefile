@@ -56,7 +56,7 @@ SYN_NETLISTS = $(foreach block,$(SYN_BLOCKS),$(call syn_netlist,$(block)))
 SYN_SLOW_LIB = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYN_LEFS = $(addprefix $(FLOW_HOME)/platforms/ihp-sg13g2/lef/,sg13g2_tech.lef sg13g2_stdcell.lef)
 
-.PHONY: all lint elab test formal mutants mutants_unit mutants_top synth clean
+.PHONY: all lint elab test formal mutants mutants_unit mutants_top synth pnr clean
 
 all: lint elab test
 
@@ -183,6 +183,44 @@ $(SYN_WORK)/%.done: $(shell find rtl syn -type f)
 	  || { echo "synth: $* failed"; tail -20 $(SYN_WORK)/$*.log; exit 1; }
 	@test -s $(call syn_netlist,$*) || { echo "synth: $* wrote no netlist"; exit 1; }
 	@echo "synth: $* done"
+	@touch $@
+
+# Layout of one unit at a time
+# The whole design is about two million cells, so every unit is laid out on
+# its own, and the cancellers, the FFE and the DFE at fewer taps.
+PNR_WORK ?= $(BUILD_ABS)/pnr
+PNR_CONFIG := $(abspath syn/pnr.mk)
+PNR_UNITS ?= bgt_agc bgt_deskew bgt_tx_history bgt_apb_regs bgt_dfe_slicer \
+  bgt_echo_canceller bgt_next_canceller bgt_seq_average bgt_ffe bgt_timing
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+PNR_PARAMS_bgt_dfe_slicer ?= TAPS 4
+PNR_PARAMS_bgt_echo_canceller ?= TAPS 8
+PNR_PARAMS_bgt_next_canceller ?= TAPS 4
+PNR_PARAMS_bgt_ffe ?= TAPS 2 CURSOR 1
+pnr_report = logs/ihp-sg13g2/$(1)/base/6_report.log
+pnr_space := $(subst ,, )
+pnr_unit_args = $(foreach unit,$(PNR_UNITS),$(unit)$(if $(PNR_PARAMS_$(unit)),=$(subst $(pnr_space),:,$(strip $(PNR_PARAMS_$(unit))))))
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: no flow Makefile in $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: laying out $(PNR_UNITS) in $(PNR_WORK), $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix $(PNR_WORK)/,$(addsuffix .done,$(PNR_UNITS))) || true
+	@python3 syn/bgt_pnr_report.py --work $(PNR_WORK) $(pnr_unit_args)
+
+# Lay out one unit from a clean folder
+$(PNR_WORK)/%.done: $(shell find rtl syn -type f)
+	@rm -rf $(PNR_WORK)/$* $@
+	@mkdir -p $(PNR_WORK)/$*
+	@echo "pnr: $* started$(if $(PNR_PARAMS_$*), with $(PNR_PARAMS_$*)), log $(PNR_WORK)/$*.log"
+	@cd $(PNR_WORK)/$* && env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) BGT_UNIT=$* \
+	  BGT_UNIT_PARAMS="$(PNR_PARAMS_$*)" NUM_CORES=$(PNR_CORES) \
+	  $(call pnr_report,$*) > $(PNR_WORK)/$*.log 2>&1 \
+	  || { echo "pnr: $* failed"; tail -20 $(PNR_WORK)/$*.log; exit 1; }
+	@echo "pnr: $* done"
 	@touch $@
 
 clean:

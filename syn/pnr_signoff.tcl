@@ -1,0 +1,49 @@
+# Bourget-DSP unit sign-off figures
+
+set signoff_file $::env(REPORTS_DIR)/6_bgt_signoff.rpt
+set signoff [open $signoff_file w]
+puts "pnr_signoff: writing $signoff_file"
+
+# Count logic cells and their area
+set block [ord::get_db_block]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP}} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] \
+    * [ord::dbu_to_microns [$master getHeight]]}]
+}
+puts $signoff "cells $cells"
+puts $signoff [format "area_um2 %.1f" $area]
+
+# Report the worst slack of each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    if {[catch {sta::worst_slack_scene [sta::find_scene $corner] $delay} slack]} {
+      puts $signoff "error ${check}_$corner"
+      puts "pnr_signoff: no $check slack at corner $corner: $slack"
+      continue
+    }
+    puts $signoff [format "%s_%s %.3f" $check $corner [expr {$slack * 1e9}]]
+  }
+}
+
+# Count signal nets left without wires
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL" || [$net getWire] eq ""} {
+    incr unrouted
+  }
+}
+puts $signoff "unrouted_nets $unrouted"
+close $signoff
