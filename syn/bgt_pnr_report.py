@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+# Bourget-DSP layout results
+
+import argparse
+import json
+import os
+import re
+import sys
+
+PLATFORM = "ihp-sg13g2"
+CORNERS = ("slow", "fast")
+SLACK_KEYS = [f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")]
+
+
+def unit_paths(work, unit):
+    base = os.path.join(work, unit)
+    return {
+        "signoff": os.path.join(base, "reports", PLATFORM, unit, "base", "6_bgt_signoff.rpt"),
+        "route": os.path.join(base, "logs", PLATFORM, unit, "base", "5_2_route.json"),
+        "final": os.path.join(base, "logs", PLATFORM, unit, "base", "6_report.log"),
+    }
+
+
+def read_signoff(path):
+    values = {}
+    problems = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line:
+                continue
+            match = re.fullmatch(r"(\w+) (-?[0-9.]+(?:e[-+]?[0-9]+)?)", line)
+            if not match:
+                problems.append(f"unparsed line '{line}'")
+                continue
+            values[match.group(1)] = float(match.group(2))
+    return values, problems
+
+
+def read_drc(path):
+    with open(path) as handle:
+        metrics = json.load(handle)
+    for key, value in metrics.items():
+        if key.startswith("detailedroute__route__drc_errors") and "iter" not in key:
+            return int(value)
+    return None
+
+
+def check_unit(work, unit):
+    paths = unit_paths(work, unit)
+    problems = []
+    figures = {}
+
+    # Read the sign-off figures of the final report
+    if not os.path.isfile(paths["final"]):
+        return figures, ["not finished, no final report"]
+    if not os.path.isfile(paths["signoff"]):
+        return figures, ["no sign-off report"]
+    figures, problems = read_signoff(paths["signoff"])
+    for key in ["cells", "area_um2", "unrouted_nets"] + SLACK_KEYS:
+        if key not in figures:
+            problems.append(f"missing {key}")
+
+    # Read the router violation count
+    if os.path.isfile(paths["route"]):
+        drc = read_drc(paths["route"])
+        if drc is None:
+            problems.append("no DRC count in the route metrics")
+        else:
+            figures["drc"] = drc
+    else:
+        problems.append("no route metrics")
+
+    # Judge the figures
+    for key in SLACK_KEYS:
+        if key in figures and figures[key] < 0:
+            problems.append(f"{key} slack {figures[key]:.3f} ns")
+    if figures.get("unrouted_nets", 0) > 0:
+        problems.append(f"{int(figures['unrouted_nets'])} unrouted nets")
+    if figures.get("drc", 0) > 0:
+        problems.append(f"{figures['drc']} router DRC violations")
+    return figures, problems
+
+
+def format_figure(figures, key, pattern):
+    return pattern.format(figures[key]) if key in figures else "-"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True)
+    parser.add_argument("units", nargs="+", help="unit, or unit=NAME:VALUE:... for its parameters")
+    args = parser.parse_args()
+
+    header = ("unit", "params", "cells", "area um2", "setup slow", "hold slow",
+              "setup fast", "hold fast", "unrouted", "DRC")
+    row_format = "{:<20} {:<16} {:>7} {:>10} {:>10} {:>9} {:>10} {:>9} {:>8} {:>5}"
+    print(f"pnr: reading the reports of {len(args.units)} units in {args.work}")
+    print(row_format.format(*header))
+    passed = 0
+    failed = 0
+    verdicts = []
+    for entry in args.units:
+        unit, _, params = entry.partition("=")
+        params = " ".join(params.split(":")) if params else "full"
+        figures, problems = check_unit(args.work, unit)
+        print(row_format.format(
+            unit, params,
+            format_figure(figures, "cells", "{:.0f}"),
+            format_figure(figures, "area_um2", "{:.0f}"),
+            format_figure(figures, "setup_slow", "{:.3f}"),
+            format_figure(figures, "hold_slow", "{:.3f}"),
+            format_figure(figures, "setup_fast", "{:.3f}"),
+            format_figure(figures, "hold_fast", "{:.3f}"),
+            format_figure(figures, "unrouted_nets", "{:.0f}"),
+            format_figure(figures, "drc", "{}")))
+        if problems:
+            failed += 1
+            verdicts.append(f"FAIL  {unit}: " + ", ".join(problems))
+        else:
+            passed += 1
+            verdicts.append(f"PASS  {unit}")
+    for verdict in verdicts:
+        print(verdict)
+    print(f"pnr: {passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
