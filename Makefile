@@ -190,14 +190,14 @@ $(SYN_WORK)/%.done: $(shell find rtl syn -type f)
 # its own, and the cancellers, the FFE and the DFE at fewer taps.
 PNR_WORK ?= $(BUILD_ABS)/pnr
 PNR_CONFIG := $(abspath syn/pnr.mk)
-PNR_UNITS ?= bgt_agc bgt_deskew bgt_tx_history bgt_apb_regs bgt_dfe_slicer \
-  bgt_echo_canceller bgt_next_canceller bgt_seq_average bgt_ffe bgt_timing
+PNR_UNITS ?= bgt_agc bgt_deskew bgt_tx_history bgt_seq_average bgt_apb_regs \
+  bgt_next_canceller bgt_echo_canceller bgt_dfe_slicer bgt_timing bgt_ffe
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
-PNR_PARAMS_bgt_dfe_slicer ?= TAPS 4
-PNR_PARAMS_bgt_echo_canceller ?= TAPS 8
+PNR_PARAMS_bgt_dfe_slicer ?= TAPS 5
+PNR_PARAMS_bgt_echo_canceller ?= TAPS 12
 PNR_PARAMS_bgt_next_canceller ?= TAPS 4
-PNR_PARAMS_bgt_ffe ?= TAPS 2 CURSOR 1
+PNR_PARAMS_bgt_ffe ?= TAPS 3 CURSOR 1
 pnr_report = logs/ihp-sg13g2/$(1)/base/6_report.log
 pnr_space := $(subst ,, )
 pnr_unit_args = $(foreach unit,$(PNR_UNITS),$(unit)$(if $(PNR_PARAMS_$(unit)),=$(subst $(pnr_space),:,$(strip $(PNR_PARAMS_$(unit))))))
