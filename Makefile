@@ -191,12 +191,18 @@ $(SYN_WORK)/%.done: $(shell find rtl syn -type f)
 PNR_WORK ?= $(BUILD_ABS)/pnr
 PNR_CONFIG := $(abspath syn/pnr.mk)
 PNR_UNITS ?= bgt_agc bgt_deskew bgt_tx_history bgt_seq_average bgt_apb_regs \
-  bgt_next_canceller bgt_echo_canceller bgt_dfe_slicer bgt_timing bgt_ffe
+  bgt_echo_canceller bgt_next_canceller bgt_dfe_slicer bgt_timing bgt_ffe
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
+
+# Reduced sizes
+# These are the smallest sizes that each unit accepts. The canceller filter
+# needs more than 16 terms for its two tree stages, taken in whole update
+# groups of four taps, the DFE needs five taps and the FFE a tap on each
+# side of the cursor.
 PNR_PARAMS_bgt_dfe_slicer ?= TAPS 5
-PNR_PARAMS_bgt_echo_canceller ?= TAPS 12
-PNR_PARAMS_bgt_next_canceller ?= TAPS 4
+PNR_PARAMS_bgt_echo_canceller ?= TAPS 20
+PNR_PARAMS_bgt_next_canceller ?= TAPS 8
 PNR_PARAMS_bgt_ffe ?= TAPS 3 CURSOR 1
 pnr_report = logs/ihp-sg13g2/$(1)/base/6_report.log
 pnr_space := $(subst ,, )
