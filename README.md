@@ -93,6 +93,7 @@ with the ihp-sg13g2 platform.
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the deskew, phase command, event counter, APB slave and DFE lookahead |
 | `make synth` | synthesis of the full design for IHP SG13G2 and timing at the slow corner |
+| `make pnr` | layout of the units with the OpenROAD flow, timed at the slow and fast corners (`PNR_UNITS` selects units) |
 | `make -C dv long` | the top-level tests with long traffic and the full SER run |
 | `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its check, the rows of one testbench from one shared build (`MUTANT_IDS=4,6` selects rows) |
 | `make mutants_unit`, `make mutants_top` | only the mutants caught by a unit testbench, or only those caught by a top-level test |
@@ -173,6 +174,70 @@ timing detector, and buffers the nets above a fanout of 16 before timing:
 loop and -0.28 ns in the FFE's gain trim, every other unit positive (see the
 known issues).
 
+### Layout
+
+`make pnr` takes units of the block through the stock OpenROAD flow for
+ihp-sg13g2 to a routed layout, every unit from the same configuration
+(`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). The whole design is about two million
+cells, far more than the 40,000 cells that one flow run is meant to take, so
+it is laid out unit by unit, and the large units at reduced sizes to keep
+each run to about an hour. A unit passes when every net is routed, the detailed router reports
+no violation, and no setup or hold slack is negative at the slow (1.08 V,
+125 C) or the fast (1.32 V, -40 C) corner with the 16 ns clock.
+`syn/bgt_pnr_report.py` reads these figures from the reports of every unit,
+and a missing report, figure or corner counts as a failure.
+
+| Unit | Size laid out | Full size | Why the size represents the unit |
+|---|---|---|---|
+| `bgt_agc`, `bgt_deskew`, `bgt_tx_history`, `bgt_apb_regs`, `bgt_timing` | full | about 400 to 11,000 cells each | laid out whole |
+| `bgt_seq_average` | one of the twelve averages of the sequencer | `bgt_seq`, about 54,000 cells, with no size parameter | the averages hold 47,000 of those cells and the paths that failed in the first `make synth` run. The schedule, status and overload logic around them is not laid out |
+| `bgt_echo_canceller` | `TAPS 20` (20 terms) | 128 taps, about 135,000 cells | the same filter, bank and update engine in five whole groups of four taps. The first tree stage (symbol select and three adder levels) and the last (one adder level and the output shift) are as deep as at full size, and the second stage has one adder level instead of three |
+| `bgt_next_canceller` | `TAPS 8` (24 terms) | 48 taps per filter, 144 terms, about 149,000 cells | the three filters and their shared update engine, with the first tree stage as at full size. The second stage has one adder level instead of three and the last one instead of two |
+| `bgt_dfe_slicer` | `TAPS 5` | 12 taps, about 35,000 cells | the lookahead loop (five candidates per symbol, chained across both symbols) and the slicer do not depend on the tap count. The early sum of held decisions has two or three terms instead of nine or ten, so that stage is shorter than at full size |
+| `bgt_ffe` | `TAPS 3 CURSOR 1` | 16 taps, about 189,000 cells | the smallest size with a tap on each side of the cursor, and about 38,000 cells. The 10x14 multipliers, the gain trim and its update are as at full size, and the tap sum has two adder levels instead of four |
+
+Every unit output is a register, so a path between units runs from the
+source register over a net across the block into the receiving unit. The
+SDC charges a quarter of the cycle to that net at each end, and it
+references those delays to the clock pin of a register in the unit, so the
+clock tree of a unit is not seen as a hold violation at every input. The APB
+ports are timed as at the block boundary, and `rst_n` is a false path. The
+flow may add hold buffers beyond its default limit of 20 percent of the
+instances (`syn/pnr_repair.tcl`), because most stages of the deskew and TX
+history delay lines is a register-to-register path that needs one.
+
+You choose the units and a unit's size with make variables, for example:
+
+```
+make pnr PNR_UNITS="bgt_timing bgt_agc" PNR_WORK=/path/outside/the/clone
+make pnr PNR_UNITS=bgt_next_canceller PNR_PARAMS_bgt_next_canceller="TAPS 12"
+```
+
+Each unit runs in a clean folder under `PNR_WORK` (`build/pnr` by default),
+`PNR_JOBS` units at a time on `PNR_CORES` cores each (2 and 2 by default).
+
+The figures below come from `make pnr` on 2 cores per unit of a shared
+machine. Slacks are in ns at 16 ns, cells and area count the logic cells of
+the routed layout, and the `bgt_timing` and `bgt_ffe` runs have the
+registered timing detector sum and the gain-step compensation from constant
+products.
+
+| Unit | Size | Cells | Area (um2) | Setup slow | Hold slow | Setup fast | Hold fast | Unrouted nets | Router DRC | Run time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bgt_deskew` | full | 691 | 15,742 | 2.555 | 0.443 | 3.162 | 0.186 | 0 | 0 | 26 min | pass |
+| `bgt_agc` | full | 2,011 | 23,050 | 2.481 | 0.478 | 3.160 | 0.195 | 0 | 0 | 62 min | pass |
+| `bgt_timing` | full | - | - | - | - | - | - | - | - | - | not finished |
+| `bgt_apb_regs` | full | - | - | - | - | - | - | - | - | - | not finished |
+| `bgt_ffe` | `TAPS 3 CURSOR 1` | - | - | - | - | - | - | - | - | - | not finished |
+
+The unfinished runs give these figures before detailed routing, which are
+not sign-off figures. After global routing `bgt_timing` had a worst setup
+slack of +1.44 ns and a worst hold slack of +0.22 ns, and `bgt_apb_regs`
+missed setup by 0.11 ns (see the known issues). `bgt_ffe` (37,478 cells
+after synthesis) had +0.01 ns of setup slack after clock tree synthesis.
+`bgt_tx_history`, `bgt_seq_average`, `bgt_echo_canceller`,
+`bgt_next_canceller` and `bgt_dfe_slicer` have not been laid out.
+
 ## Repository
 
 | Folder | Contents |
@@ -184,7 +249,7 @@ known issues).
 | `dv/unit/dfe/`, `dv/unit/timing/` | unit testbenches of the DFE lookahead and of the timing loop |
 | `dv/mutants/` | the table of deliberate test bugs and a wrapper for one of its eqy proofs |
 | `doc/` | specification, interface, test plan, design review |
-| `syn/` | flow configuration and timing script |
+| `syn/` | flow configurations, constraints, timing script and layout report script |
 | `include/` | C register header |
 
 ## Known issues
@@ -207,7 +272,10 @@ known issues).
 | The restructured sequencer average (both symbols folded into one sum, +1.9 ns in unit synthesis) is not in the design | its equivalence proof with the current version did not finish (ABC and bitwuzla timed out on the squares), and an unproven change is not taken |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs have not | time |
-| `make pnr` and the coverage target are not built | the timing closure and the start-up at every length come first |
+| The coverage target is not built | the timing closure and the start-up at every length come first |
+| `make pnr` has not finished every unit. `bgt_agc` and `bgt_deskew` pass. `bgt_timing`, `bgt_apb_regs` and `bgt_ffe` were still in detailed routing or global routing when the figures were taken, and `bgt_tx_history`, `bgt_seq_average`, both cancellers and `bgt_dfe_slicer` have not been laid out | run time on a shared machine, where a unit of 2,000 cells took an hour on 2 cores |
+| `bgt_apb_regs` misses setup by 0.11 ns after global routing, at the slow corner on one endpoint (`prdata[4]`) | the APB read is combinational from `paddr` through the address decode and the read-data mux to `prdata`, with 30 percent of the cycle outside the block on each side as in the block constraints. A faster read mux or a registered read is needed, and the read path has not been changed |
+| The FFE's update path from the slicer error input (`dfe_ffe_error`) to the tap bank had 0.01 ns of setup slack after clock tree synthesis | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
