@@ -4,7 +4,7 @@ set signoff_file $::env(REPORTS_DIR)/6_bgt_signoff.rpt
 set signoff [open $signoff_file w]
 puts "pnr_signoff: writing $signoff_file"
 
-# Count logic cells and their area
+# Count the cells other than fill and decap
 set block [ord::get_db_block]
 set cells 0
 set area 0.0

@@ -217,8 +217,8 @@ Each unit runs in a clean folder under `PNR_WORK` (`build/pnr` by default),
 `PNR_JOBS` units at a time on `PNR_CORES` cores each (2 and 2 by default).
 
 The figures below come from `make pnr` on 2 cores per unit of a shared
-machine. Slacks are in ns at 16 ns, cells and area count the logic cells of
-the routed layout, and the `bgt_timing` and `bgt_ffe` runs have the
+machine. Slacks are in ns at 16 ns, cells and area count every cell of the
+routed layout except fill and decap cells, and the `bgt_timing` and `bgt_ffe` runs have the
 registered timing detector sum and the gain-step compensation from constant
 products.
 
