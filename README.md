@@ -233,8 +233,10 @@ products.
 The unfinished runs give these figures before detailed routing, which are
 not sign-off figures. After global routing `bgt_timing` had a worst setup
 slack of +1.44 ns and a worst hold slack of +0.22 ns, and `bgt_apb_regs`
-missed setup by 0.11 ns (see the known issues). `bgt_ffe` (37,478 cells
-after synthesis) had +0.01 ns of setup slack after clock tree synthesis.
+missed setup by 0.11 ns. `bgt_ffe` (37,478 cells after synthesis) missed
+setup by 0.08 ns (total -0.39 ns) and had +0.20 ns of hold slack. The
+detailed router of `bgt_timing` still reported 10,153 violations after its
+first pass (see the known issues).
 `bgt_tx_history`, `bgt_seq_average`, `bgt_echo_canceller`,
 `bgt_next_canceller` and `bgt_dfe_slicer` have not been laid out.
 
@@ -275,7 +277,8 @@ after synthesis) had +0.01 ns of setup slack after clock tree synthesis.
 | The coverage target is not built | the timing closure and the start-up at every length come first |
 | `make pnr` has not finished every unit. `bgt_agc` and `bgt_deskew` pass. `bgt_timing`, `bgt_apb_regs` and `bgt_ffe` were still in detailed routing or global routing when the figures were taken, and `bgt_tx_history`, `bgt_seq_average`, both cancellers and `bgt_dfe_slicer` have not been laid out | run time on a shared machine, where a unit of 2,000 cells took an hour on 2 cores |
 | `bgt_apb_regs` misses setup by 0.11 ns after global routing, at the slow corner on one endpoint (`prdata[4]`) | the APB read is combinational from `paddr` through the address decode and the read-data mux to `prdata`, with 30 percent of the cycle outside the block on each side as in the block constraints. A faster read mux or a registered read is needed, and the read path has not been changed |
-| The FFE's update path from the slicer error input (`dfe_ffe_error`) to the tap bank had 0.01 ns of setup slack after clock tree synthesis | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block |
+| `bgt_ffe` at 3 taps misses setup by 0.08 ns after global routing, from the slicer error input (`dfe_ffe_error`) to the tap bank | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block. The gain-trim update, which failed in `make synth`, is not among the failing paths. A register on the error inside the FFE would add a cycle to the stated LMS error delay, so it has not been made |
+| The detailed router of `bgt_timing` reported 10,153 violations after its first pass, where the deskew and the gain loop started near 250 and 1,350 | the run had not finished, so it is not known whether the later passes clear them |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
