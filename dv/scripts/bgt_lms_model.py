@@ -914,6 +914,7 @@ class PortBatch:
         self.phi = start.copy()
         self.freq = np.zeros(batch)
         self.detector = np.zeros((DETECTOR_DEPTH, batch))
+        self.holdoff_delay = np.zeros((DETECTOR_DEPTH, batch), dtype=bool)
         self.command = start.astype(np.int64)
         self.port_phase = [self.command.copy() for _ in range(AFE_COMMAND_DELAY + 2)]
         self.position = np.array([design_position(point.afe_phase) for point in self.points], dtype=np.int64)
@@ -1155,12 +1156,14 @@ class PortBatch:
                                  self.gain)
         self.compensation[cycle % (GAIN_COMP_DELAY + 1)] = 0.0
 
-    def reinitialize(self, rows):
-        self.ffe[rows] = 0.0
-        self.ffe[rows, :, FFE_CURSOR] = self.ffe_main
-        self.gain[rows] = self.gain_start
+    def reinitialize(self, rows, keep_equalizer):
+        # The follower keeps its FFE, DFE and gain trim over a TRAINING restart
+        fresh = rows & ~keep_equalizer
+        self.ffe[fresh] = 0.0
+        self.ffe[fresh, :, FFE_CURSOR] = self.ffe_main
+        self.gain[fresh] = self.gain_start
+        self.dfe[fresh] = 0.0
         self.cancel[rows] = 0.0
-        self.dfe[rows] = 0.0
 
     # Sequencer, timing loop and gain loop of one cycle
 
@@ -1234,7 +1237,7 @@ class PortBatch:
         rises &= ~forced
         reinit = expires & (self.phase == TRAINING)
         if reinit.any():
-            self.reinitialize(reinit)
+            self.reinitialize(reinit, ~self.role_leader)
         self.last_phase = self.phase.copy()
         return failing, rises
 
@@ -1261,7 +1264,11 @@ class PortBatch:
         # Timing mode of this cycle
         mode = self.steps["timing"][self.step].copy()
         moving = (mode == ACQUIRE) | (mode == TRACK)
-        mode = np.where(moving & np.any(held_off & (pairs > 0), axis=1), COAST, mode)
+        # Coast on the hold-off of two cycles ago, whose sums the update uses
+        held_coast = self.holdoff_delay[1].copy()
+        self.holdoff_delay[1] = self.holdoff_delay[0]
+        self.holdoff_delay[0] = np.any(held_off & (pairs > 0), axis=1)
+        mode = np.where(moving & held_coast, COAST, mode)
         both = counted & (pairs > 0)
         lost = np.any(both, axis=1) & np.all(~both | failing, axis=1) & (self.phase != IDLE)
         mode = np.where((mode == TRACK) & lost, COAST, mode)
