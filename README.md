@@ -133,20 +133,20 @@ The figures come from one `make test` run of the current design (seeds of
 | Steady-state slicer SNR after a start-up from reset through the follower schedule of the LMS model, against that model, 0 m | within 0.5 dB | -0.43 to +0.12 dB (38.15 to 38.70 dB against 38.39 to 38.82 dB) | `make test` (`adapt_lms_0m`) |
 | The same at 50 m | within 0.5 dB | -0.72 to +0.21 dB, model not settled on pair 0 (missed, see known issues) | `make test` (`adapt_lms_50m`) |
 | The same at 100 m | within 0.5 dB | -8.65 to -0.15 dB, pairs 0 and 2 at 12.5 and 14.9 dB against 21.1 dB (missed) | `make test` (`adapt_lms_100m`) |
-| Steady-state slicer SNR after a leader start-up, against the leader run of the LMS model over the same window after DATA, 0 m | within 0.5 dB | -0.05 to +0.32 dB (38.51 to 39.27 dB against 38.55 to 39.05 dB) | `make test` (`startup_snr_0m`) |
+| Steady-state slicer SNR after a leader start-up, against the leader run of the LMS model over the same window after DATA, 0 m | within 0.5 dB | -0.07 to +0.30 dB (38.52 to 39.28 dB against 38.55 to 39.05 dB) | `make test` (`startup_snr_0m`) |
 | The same at 50 m | within 0.5 dB | -1.48 to +0.87 dB, model not settled on pair 3 (missed) | `make test` (`startup_snr_50m`) |
 | The same at 100 m | within 0.5 dB | not measured, because neither the block nor the model reaches DATA (pair 0 near 7.2 dB in both) | `make test` (`startup_snr_100m`) |
 | PAM5 SER at 100 m, noise set for a floating-point SER of 1e-4 to 1e-3 | within 1.5 times the model | 147 errors in 320,000 decisions (4.59e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 1.11, short run | `make test` (`ser_100m`) |
 | PAM5 SER at 100 m over 10**6 symbols per pair, the same | within 1.5 times the model | 1,632 errors in 4,000,000 decisions (4.08e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 0.99 | `make -C dv long` (`ser_100m`) |
-| Loc_rcvr_status OK after training start, leader at 0 m | at most 300,000 symbols | 73,108 symbols | `make test` (`startup_leader_0m`) |
-| The same, leader at 50 m | at most 300,000 symbols | 122,466 symbols (pair 0 still converging, 6 decision errors in 16,000 symbols of DATA, listed) | `make test` (`startup_leader_50m`) |
-| The same, leader at 0 m near full scale, with the gain trim starting at half, and after a replug | at most 300,000 symbols | 74,532, 73,158 and 70,596 symbols | `make test` (`full_scale_startup_leader`, `startup_half_gain`, `replug_retrain`) |
-| The same, loop-timed follower at 50 m, partner at -150 ppm, measured at the second OK | at most 300,000 symbols | 49,196 symbols, then 16,000 symbols of DATA with no decision error, 1 forward and 9 backward wraps absorbed | `make test` (`startup_follower_50m`) |
-| The same, follower at 0 m near full scale, partner at +150 ppm | at most 300,000 symbols | 47,332 symbols, 30.2 to 35.8 dB in DATA, 16 forward and 9 backward wraps | `make test` (`full_scale_startup_follower`) |
+| Loc_rcvr_status OK after training start, leader at 0 m | at most 300,000 symbols | 89,438 symbols, then 16,000 decisions in DATA with none wrong | `make test` (`startup_leader_0m`) |
+| The same, leader at 50 m | at most 300,000 symbols | 144,764 symbols, then 16,000 decisions in DATA with none wrong | `make test` (`startup_leader_50m`) |
+| The same, leader at 0 m near full scale, with the gain trim starting at half, and after a replug | at most 300,000 symbols | 93,350, 89,780 and 86,602 symbols, none wrong in DATA | `make test` (`full_scale_startup_leader`, `startup_half_gain`, `replug_retrain`) |
+| The same, loop-timed follower at 50 m, partner at -150 ppm | at most 300,000 symbols | 86,932 symbols (the second OK 57,958 symbols after the follower entered TRAINING), then 16,000 decisions in DATA with none wrong, 5 forward and 19 backward wraps absorbed | `make test` (`startup_follower_50m`) |
+| The same, follower at 0 m at the nominal level and near full scale, partner at +150 ppm | at most 300,000 symbols | 73,522 and 72,618 symbols (the second OK 45,070 symbols after TRAINING in both), none wrong in 16,000 decisions of DATA | `make test` (`startup_follower_0m`, `full_scale_startup_follower`) |
 | Phase wraps of the loop-timed follower at 0 m near full scale, partner at +150 ppm, then a new start at -150 ppm | every wrap absorbed, slip counters equal to the wraps | 3 forward and 3 backward wraps, each between two cycles, 80,000 decisions per run and 592 around each wrap with none wrong, CNT_SLIP equal to the wraps of the port and the interpolator | `make test` (`phase_wraps_full_scale`) |
-| Follower's phase command at the change from TRAINING to DATA, 50 m, partner at -150 ppm | a few codes, status stays OK | at most 1.6 codes off the partner's clock over 4,096 cycles of DATA (the test's limit is 4), no status drop | `make test` (`data_transition_50m`) |
+| Follower's phase command at the change from TRAINING to DATA, 50 m, partner at -150 ppm | a few codes, status stays OK | at most 1.5 codes off the partner's clock over 4,096 cycles of DATA (the test's limit is 4), no status drop, none wrong in 16,000 decisions | `make test` (`data_transition_50m`) |
 | Decisions of the loop-timed follower at 50 m while the partner's clock drifts from -150 to +150 ppm at 0.00375 ppm per cycle (234 ppm per ms), from the start of `startup_follower_50m` | every decision right at a constant delay, no status drop, CNT_SLIP equal to the wraps | 704,000 decisions with none wrong, 8 forward and 8 backward wraps, each count equal in CNT_SLIP, the command and the AFE model, status held. The partner's phase at the samples stayed within -6.4 to +0.9 codes of the aligned phase | `make test` (`clock_drift`) |
-| Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles (pairs 1 and 2 near 6.4 and 8.8 dB); phase 80: OK after 282,870 symbols, then 1,589 errors in 320,000 decisions (4.97e-3) against the model's 0 in 4,000,000 (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
+| Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles (pairs 1 and 2 near 6.4 and 8.8 dB); phase 80: no OK within 154,096 cycles, pair 0 settling near 16.9 dB below the 18 dB OK threshold (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
 | The same, follower at +150 ppm with the partner arriving at channel phase 0 and 48 | OK within 300,000 symbols, then SER within 1.5 times the model at its best phase | no OK, the follower stays in SILENT with pair 0 (phase 0) or pairs 1 and 3 (phase 48) between 13.8 and 17.3 dB; the model makes 0 errors in 4,000,000 at its best phase (missed) | `make test` (`phase_follower_100m_0`, `phase_follower_100m_48`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
 | Deliberate test bugs of `dv/mutants/mutants.tsv` caught | every row killed or proven equivalent, at most two waived | 28 of 30 killed, rows 7 and 27 proven equivalent with eqy, none waived, in 686 s | `make mutants` |
@@ -295,25 +295,25 @@ first pass (see the known issues).
 
 | Issue | Reason |
 |---|---|
-| The follower at 0 m with the nominal signal level qualifies in SILENT but not again in TRAINING (`startup_follower_0m`, and `phase_wraps`, `follower_reset`, which start the same way, are listed in `dv/tests/known_failures.txt`). The same stall hits the follower at 50 m and near full scale in some runs: at 50 m with the partner at 0 ppm and the halved schedule (`data_transition`), at 0 m near full scale with another seed (`data_transition_full_scale`), and at 50 m in the start after a reset (`follower_reset_50m`), with one or two pairs held near 6 dB. Best figures: `startup_follower_50m` (49,196 symbols), `full_scale_startup_follower` (47,332 symbols) and `data_transition_50m` pass | the blind echo steps leave the slicer SNR at 6 to 8 dB, and the FFE, adapting from the slicer error in step 6, takes one or two pairs into the state of least output power that the leader shows at 50 and 100 m (taps next to the main tap near -0.4 to -0.6, gain trim rising to 7 to 8.4). The state persists with the timing loop driven by a good pair alone. With every pair in TIMING_PAIRS the tap terms of the stuck pairs wind the loop's frequency to FREQ_LIMIT, and because the pairs do not all fail at once the loop never coasts. Whether a run escapes depends on the stimulus. Holding the FFE in step 6, with echo and NEXT adapting from the residual as in the leader's step 12, made `startup_follower_0m` pass but not `follower_reset`, so no schedule change is taken. A fix needs a better echo floor before the FFE trusts decisions, and failing pairs kept out of the timing detector |
+| The follower's equalizer can still stall in TRAINING step 7 with every pair below the MSE gate, depending on the stimulus (`follower_reset` listed: 0 m, partner at +150 ppm, pairs between -2 and 10 dB until its 80,000-cycle limit) | the MSE gate keeps a pair from training its FFE on wrong decisions, and with it `startup_follower_0m`, `data_transition`, `data_transition_full_scale`, `follower_reset_50m` and `phase_wraps_50m` now pass, but when the blind echo steps leave every pair below the gate the cancellers alone must lift it, and with this stimulus they do not. The start-up study saw the same in 3 of 6 followers at -150 ppm with the frequency at its limit, which review case 45 (the loop coasting while every pair is gated) addresses; that rule is not taken, because it has not been run in the study |
 | The follower at 100 m stays in SILENT: pair 1 stays near 12 dB and pair 2 near 18 dB with the loop locked (`startup_follower_100m` listed) | the loop picks one phase for all four pairs, and a pair whose pulse then has two nearly equal samples at its peak starts with a closed eye, as for the leader below |
-| The leader does not reach OK at 100 m, and at 50 m pair 0 still makes decision errors shortly after OK (`startup_leader_50m`, `startup_leader_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at the leader's fixed phase two nearly equal samples at pair 0's pulse peak close the eye at the start of acquisition, and an FFE adapting on such decisions falls into a state of least output power. Holding the FFE in step 12 fixed 0 m and 50 m in the double-precision model and at the top level; 100 m is still stuck in the model too. A main-tap position per pair does not help, because the starting delay moves with it. Other starts were tried in the double-precision LMS model: a starting DFE tap 1, a slower FFE step, updates on the outer decisions only and short maxwait retries left pair 0 stuck. A reset FFE with tap 5 at -0.5 brought the leader up at 100 m in the model, but at the top level it kept the follower at 50 m and near full scale in SILENT, because the timing detector's tap term starts biased by it, and in the model it lowered the SNR reached at 0 m and 50 m, so it is not taken. The best figure at 100 m is pair 0 near 7 dB with pairs 1 to 3 near 20 dB (`startup_leader_100m`) |
-| `role_change` fails: with the halved schedule both changes reach DATA with a pair still converging (13.8 and 14.7 dB) and make decision errors soon after, and in `role_change_full_scale` the change back to leader leaves pair 0 at 6.2 dB (listed) | Loc_rcvr_status goes OK in TRAINING once every pair is below MSE_OK_TRAINING, which is about 15 dB at reset, and PAM5 at 15 dB has a symbol error rate of a few percent. Raising MSE_OK_TRAINING and MSE_OK_PAM5 to 22 dB (0x0003_3B00) made `role_change` and `startup_leader_50m` pass but stalled `startup_follower_50m` in step 7, the fault above, so the reset values are unchanged. The stuck pair of `role_change_full_scale` is the leader's fixed-phase fault below |
-| The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m`, `startup_snr_100m` listed) | at 50 m neither LMS run settles within 65,536 cycles of DATA (pair 0 of the follower run, pair 3 of the leader run), and the block is 0.6 to 0.7 dB below the follower run on its settled pairs 1 and 2 and 1.48 dB below the leader run on pair 2. At 100 m the block's pairs 0 and 2 end 6 to 9 dB below the settled follower run while matching the fixed-point reference model bit for bit, and in the leader start-up the block and the model both hold pair 0 near 7.2 dB without reaching DATA, so that comparison says nothing |
+| The leader does not reach OK at 100 m (`startup_leader_100m`, `startup_snr_100m`, `phase_leader_100m_16`, `phase_leader_100m_80` listed), and neither does the follower (`startup_follower_100m`, `phase_follower_100m_0`, `phase_follower_100m_48`) | a pair whose sampling phase puts two nearly equal samples at its pulse peak has a deep null of its folded spectrum at half the symbol rate (-29 dB and deeper at 100 m in the study), which a symbol-spaced FFE cannot fill, and decision-directed acquisition from that closed eye falls into the state of least output power in the double-precision model as in the block. With one AFE phase for the four pairs, and the skew that every pair has, some pair lands there at most phases. A per-pair trial of FFE start values, output-power normalization, a constant-modulus error and per-pair timing qualification did not free these pairs in the model; a tilted FFE start halved the stuck pairs at 100 m but made 50 m worse and is not taken. Freeing them needs a sampling phase per pair, a fractionally spaced FFE or reference-directed training, which the architecture does not have |
+| The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m` listed) | at 50 m the model's own runs do not settle within 65,536 DATA cycles, so they are no reference. At 100 m pairs 0 and 2 of the block end 6 to 9 dB below the model. Quantizing one node at a time in the model (every coefficient's used and stored width, the error LSB, the ADC) leaves the end SNR within 0.7 dB, while the double-precision model itself ends pair 0 or 2 7 to 10 dB low in 6 of 10 stimulus seeds of the same schedule, so the loss is the closed-eye start above, not a number format |
 | `make gate_sim` and `make gate_reset` have not run on the whole netlist: the Icarus compile of the six joined netlists stops at the `GATE_MEMORY_GB` limit (8 GB by default) | Icarus holds several kilobytes per cell instance while it compiles, and the four pairs make about 2.1 million instances. The limit can be raised on a machine with the memory to spare, but the replay of `smoke` will then also take a long time |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps; the block matches the reference model bit for bit |
-| The double-precision LMS model idealizes the gain loop and timing recovery | it holds the gain code and phase of the MMSE design and starts the gain trim at the level that makes the main cursor one level. In `startup_snr` the block runs its own gain loop, and the leader holds its phase in both |
+| The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only; its start-up times are not compared with the block's in a test |
 | The 1 ns of setup slack before placement that placement and wires need is missed by one path. The third `make synth` run meets 16 ns at the slow corner with +0.269 ns, on the timing loop's frequency update, and every other unit keeps more than 1 ns (sequencer +1.12 ns) | the path runs from the phase input's register through a net of fanout 82 that the fanout-16 buffering leaves as it is (3.97 ns), the sequencer's status rules and the timing mode into the loop's frequency update. Registering the timing mode would add a cycle between the sequencer and the loop, which the specification does not state. The earlier misses (the detector path at -1.29 ns and the gain trim at -0.28 ns) are closed, at +8 ns and +5.6 ns in unit runs. This is the third attempt at the clock, so the remaining margin is listed here |
 | A step of the partner's clock from -150 to +150 ppm in DATA makes the follower decide wrongly a few hundred cycles after the step and drops the status about 2,500 cycles later (`clock_step_50m`, listed) | the testbench is not at fault. The partner's time is re-anchored where it stands when the offset changes, its symbols are drawn once each and in order, and the channel keeps its histories by symbol index. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step (-1.0, -0.8, then -2.9 codes from the aligned phase). The loop hardly responds in DATA. In the 550 cycles after the step its frequency `I` moves from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed, so the phase error grows by about 0.07 code per cycle. Pairs 3 and 0 decide wrongly from about 240 cycles after the step, at 16 codes, and the status drops 2,530 cycles after it. The detector gives only 14 to 19 units per code in DATA (from `I` after the step and from the lag in `clock_drift`). The specification's tap-term slope of 100 to 130 units per code would give about 230. Pair 0's first DFE tap rose from 0.70 to 0.80 in those 550 cycles while its FFE taps next to the main tap moved by 0.01, so the DFE takes up the change of the first postcursor that the Mueller-Muller term sees, and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that slope gives a loop time constant of about 2,700 cycles. The earlier figure of 7 codes is the lag about 90 cycles after the step, before any error |
 | The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the clock step above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from the pair that is still converging at OK, as in `startup_leader_50m` |
 | The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 reaches OK within the target but makes 1,589 errors in 320,000 decisions, against none of the model at that phase. The other six phases per role run only under `make -C dv long`, which has not been run | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
-| Decision checks added after the start-ups found errors in a test that had passed: `data_transition_50m` makes 1 wrong decision in 16,000 (pair 0, about 5,900 cycles after DATA), and is listed | pair 0 enters DATA at about 15 dB and is still converging, as in `startup_leader_50m`. In `role_change_full_scale` the check after the first start passes, but the 3,536 cycles it adds move the later starts, and the change to follower now stalls in step 7 instead of the change back to leader failing |
-| In the double-precision start-up study the leader fails wherever a pair's eye is closed at its fixed phase (with the reset registers 4 of 12 grid points at 0 m, 10 of 12 at 50 m and all 12 at 100 m), and the follower at 100 m stays in SILENT | no candidate mechanism was found for the closed eye; the test plan lists the ones rejected and the grid figures |
+| The start-up study has run 180 of the 432 points of its grid (72 with the reset registers of the time, 72 with a 20 dB threshold, 36 with the accepted set), not the whole grid | time. With the accepted set (MSE gate, 18 dB OK threshold, 8,192-cycle hold) 24 of 36 points pass. The failing ones are the closed eye above and 3 of 6 followers at -150 ppm that stall with the frequency at its limit |
+| The MSE gate has no directed top-level test at `A_mse` equal to MSE_GATE, at MSE_GATE = 0 or in software mode | those cases are covered by the reference model's smoke cases and by the sequencer checker's assertions in every top-level run, not by a top-level test of their own |
+| The follower's timing loop responds weakly in DATA: the detector gives 14 to 19 units per code there, against about 230 from the tap-term slope that the specification states | the DFE's first tap takes up the change of the first postcursor that the Mueller-Muller term sees, and the tap term follows only at the FFE's DATA step; this is the cause of the lost lock on a clock step (`clock_step_50m`, `phase_wraps` listed) |
 | The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
 | CI runs longer than the half hour it aims at: the last clean-clone `.ci/run` took 41 minutes on 8 cores (`make test` 1,785 s, `make mutants` 576 s), and `make lint elab formal test mutants_unit` took 48 minutes on 2 cores. `clock_step_50m`, `clock_drift` and the four phase tests add 84, 95 and 141 to 190 s each, about 860 s of simulation | the top-level tests themselves need about 26 minutes of simulation on 2 cores, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop and no TRAINING step acquires; the specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | stated in the specification; TARGET is 0 at reset |
-| The restructured sequencer average (both symbols folded into one sum, +1.9 ns in unit synthesis) is not in the design | its equivalence proof with the current version did not finish (ABC and bitwuzla timed out on the squares), and an unproven change is not taken |
+| The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment; the full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
 | `make pnr` has not finished every unit. `bgt_agc` and `bgt_deskew` pass. `bgt_timing`, `bgt_apb_regs` and `bgt_ffe` were still in detailed routing when the figures were taken, and `bgt_tx_history`, `bgt_seq_average`, both cancellers and `bgt_dfe_slicer` have not been laid out | run time on a shared machine, where a unit of 2,000 cells took an hour on 2 cores |
@@ -322,7 +322,7 @@ first pass (see the known issues).
 | The detailed router of `bgt_timing` reported 10,153 violations after its first pass, where the deskew and the gain loop started near 250 and 1,350 | the run had not finished, so it is not known whether the later passes clear them |
 | The mutant table was committed a few seconds after a first run of the unit rows had started; that run was stopped before it gave a result and run again after the commit | an ordering slip in landing the table |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count; the double-precision model has the same limit and the 45 dB target applies at 0 m |
-| Synthesized area is large (2,091,413 cells in the first complete run) | no area target is set |
-| The reset values of the gain-loop band and the status thresholds are first estimates | they are registers; they have been checked on the leader at 0 and 50 m, the follower at 50 m and in the double-precision model |
+| Synthesized area is large (2,122,265 cells in the third complete run) | no area target is set |
+| The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the port then waits for a maxwait expiry, after the start-up target (review case 46, `phase_leader_100m_80`) |
 | Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed; writing a result variable in those functions and returning it once would make them count |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
