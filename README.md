@@ -11,12 +11,17 @@ AFE gain loop. The block ends at PAM5 soft symbols and decisions.
 
 Every unit is built at full size and wired at the top level, and every output
 and register is checked cycle by cycle against the fixed-point reference model.
-The leader reaches Loc_rcvr_status OK at 0 m within the start-up target, and at
-50 m with decision errors early in DATA. The loop-timed follower reaches OK at
-50 m and at 0 m near full scale in the listed runs, but its equalizer can stall
-in TRAINING depending on the stimulus, and it does not start up at 0 m with the
-nominal level or at 100 m. The leader does not start up at 100 m (see
-[Known issues](#known-issues)).
+At 0 and 50 m both roles reach Loc_rcvr_status OK within the start-up target
+and decide without error in DATA in the listed runs: the leader at 0 m, at 50 m,
+near full scale and after a replug, and the loop-timed follower at 0 m and at
+50 m with the partner 150 ppm off. The follower's equalizer can still stall in
+TRAINING for some stimuli, a step of the partner's clock in DATA loses lock,
+and neither role starts up at 100 m where a pair's eye is closed at the shared
+sampling phase (see [Known issues](#known-issues)).
+
+The block is not released. A release needs the start-up at 100 m, every unit
+through `make pnr` and the gate-level checks passing, and none of these holds
+yet.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
