@@ -221,7 +221,7 @@ VVP ?= vvp
 # Icarus compile of the whole design grows past 14 GB and the machine is shared.
 gate_compile = echo "gate: compiling $(1) with the $(words $(SYN_NETLISTS)) netlists of $(SYN_WORK), limit $(GATE_MEMORY_GB) GB"; \
   (ulimit -v $$(($(GATE_MEMORY_GB) * 1048576)); \
-   $(GATE_TIME) -o $(GATE_WORK)/$(1).compile.time $(IVERILOG) -g2012 -gno-specify -s $(1) \
+   $(GATE_TIME) -o $(GATE_WORK)/$(1).compile.time $(IVERILOG) -g2012 -gno-specify -I dv/gate -s $(1) \
      -o $(GATE_WORK)/$(1).vvp dv/gate/$(1).v $(GATE_CELLS) $(SYN_NETLISTS) \
      > $(GATE_WORK)/$(1).compile.log 2>&1) \
   || { grep -v 'sorry: ifnone' $(GATE_WORK)/$(1).compile.log | tail -n 20; \
