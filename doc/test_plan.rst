@@ -647,7 +647,17 @@ These candidates were not taken:
   gate at 5.7 to 13.5 dB in step 7.
 
 No candidate was found for the closed eye of the leader and of the follower
-at 100 m, so those start-ups still fail.
+at 100 m, so those start-ups still fail. The closed-eye pairs have a deep null
+of their folded spectrum at half the symbol rate, which a symbol-spaced FFE
+cannot fill, and a tilted FFE start (tap ``P+1`` at -0.5) halved the stuck
+pairs at 100 m in the fixed-phase model but made 50 m worse, so it is not in
+the specification.
+
+The grid figures above were taken before two rules of the design review
+(cases 43 and 44) entered the specification and the cycle model: the follower
+keeps its FFE, DFE and gain trim over a TRAINING restart, and the hold-off
+coast comes two cycles after the hold-off. No grid point has been run again
+with them.
 
 Register, reset and rule tests
 ------------------------------

@@ -101,6 +101,7 @@ with the ihp-sg13g2 platform.
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the deskew, phase command, event counter, APB slave and DFE lookahead |
 | `make synth` | synthesis of the full design for IHP SG13G2 and timing at the slow corner |
+| `make -C dv study` | the start-up study in the double-precision cycle model of the whole port over its grid of roles, lengths, phases, seeds, clock offsets and levels, not in CI (about two hours on 3 processes for the full grid) |
 | `make pnr` | layout of the units with the OpenROAD flow, timed at the slow and fast corners (`PNR_UNITS` selects units) |
 | `make -C dv long` | the top-level tests with long traffic and the full SER run |
 | `make mutants` | the 30 mutants of `dv/mutants/mutants.tsv`, each against its check, the rows of one testbench from one shared build (`MUTANT_IDS=4,6` selects rows) |
