@@ -946,17 +946,17 @@ was hit.
      - 54 of 61
      - 20 of 25
    * - ``ffe``
-     - 117 of 117
-     - 38 of 38
+     - 120 of 123
+     - 39 of 39
    * - ``regs``
-     - 361 of 361
-     - 202 of 202
+     - 363 of 365
+     - 204 of 205
    * - ``seq``
-     - 158 of 158
-     - 71 of 74
+     - 165 of 165
+     - 73 of 76
    * - ``timing``
-     - 138 of 140
-     - 45 of 47
+     - 157 of 159
+     - 53 of 57
    * - ``top``
      - 38 of 38
      - 11 of 11
@@ -964,16 +964,19 @@ was hit.
      - 27 of 32
      - 6 of 11
    * - Total
-     - 1,125 of 1,149 (97.9%)
-     - 482 of 508 (94.9%)
+     - 1,156 of 1,185 (97.6%)
+     - 495 of 524 (94.5%)
 
-Of the 26 missed branches, 22 are arms that end in a ``return`` in the
+Of the 29 missed branches, 22 are arms that end in a ``return`` in the
 functions of ``bgt_dfe_lms``, ``bgt_dfe_slicer``, ``bgt_cancel_lms``,
 ``bgt_timing`` and ``bgt_tx_history``. The tests run those functions, but
 Verilator 5.052 never counts such an arm (a small case with a ``return`` in each arm
-reads 0 in every arm), so they stay in the figures as missed. The other four
+reads 0 in every arm), so they stay in the figures as missed. Four more
 are the hold of a saturating counter at its maximum: the AGC rail run, the
-step timer and the minwait and maxwait timers. Nothing but the checkers is
+step timer and the minwait and maxwait timers. Two are the implicit else of
+the timing detector's two registers, whose load enable is always set, so they
+cannot be reached, and one is a 16-bit event counter stopping at its maximum,
+which no test drives that far. Nothing but the checkers is
 excluded.
 
 Formal proofs

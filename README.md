@@ -128,7 +128,7 @@ The figures come from one `make test` run of the current design (seeds of
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Slicer SNR at 0 m with ideal coefficients, against the double model | within 0.5 dB | -0.21 to -0.05 dB (39.3 to 39.9 dB) | `make test` (`snr_0m`) |
-| Line and branch coverage of the RTL, checkers excluded, and the test plan's cover points | 90% each, every point hit | 97.9% of lines, 94.9% of branches, every point hit | `make coverage` |
+| Line and branch coverage of the RTL, checkers excluded, and the test plan's cover points | 90% each, every point hit | 97.6% of lines, 94.5% of branches, every point hit | `make coverage` |
 | Slicer SNR at 50 m, the same | within 0.5 dB | -0.17 to +0.08 dB (30.2 to 31.1 dB) | `make test` (`snr_50m`) |
 | Slicer SNR at 100 m, the same | within 0.5 dB | -0.09 to +0.05 dB (23.0 to 23.4 dB) | `make test` (`snr_100m`) |
 | Residual echo plus NEXT at 0 m, ideal coefficients, ADC quantization excluded | 45 dB below input | 53.8 to 55.8 dB (45.4 to 45.5 dB with ADC quantization counted) | `make test` (`echo_cancel_0m`) |
