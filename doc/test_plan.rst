@@ -1434,10 +1434,11 @@ named test passed on the shared copy with no row selected.
      - 49 s
    * - 28
      - ``bgt_round_even.sv``
-     - ``reg_map``
-     - ``adapt_each_unit``, not run
+     - ``adapt_clamps``
+     - ``reg_map``, survived once the gain-step compensation stopped using
+       ``bgt_round_even``
      - killed
-     - 20 s
+     - 1 s
    * - 30
      - ``bgt_regs_config.sv``
      - ``reg_map``
@@ -1445,13 +1446,17 @@ named test passed on the shared copy with no row selected.
      - killed
      - 8 s
    * - 31
-     - ``bgt_ffe_lms.sv``
-     - ``startup_half_gain``
-     - ``reg_map``, survived
+     - ``bgt_timing.sv``
+     - ``unit:timing``
+     -
      - killed
-     - 36 s
+     - 67 s build share
 
-The total of ``make mutants`` was 686 s: 124 s for the timing unit rows, 95 s
+In the last clean-clone ``.ci/run`` ``make mutants`` took 418 s, and 29 rows were
+killed or proven equivalent. Row 28 survived ``reg_map`` there, because the
+gain-step compensation no longer uses ``bgt_round_even``. It now names
+``adapt_clamps``, which killed it in a run of that row alone. An earlier
+run of ``make mutants`` took 686 s: 124 s for the timing unit rows, 95 s
 for the two eqy proofs and 467 s for the top-level rows (277 s build, about
 90 s for the eight named tests with no row selected, about 85 s for the 23
 rows, on 2 test jobs). The top-level test times are at ``-O0``. The earlier

@@ -155,7 +155,7 @@ The figures come from one `make test` run of the current design (seeds of
 | Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles (pairs 1 and 2 near 6.4 and 8.8 dB); phase 80: no OK within 154,096 cycles, pair 0 settling near 16.9 dB below the 18 dB OK threshold (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
 | The same, follower at +150 ppm with the partner arriving at channel phase 0 and 48 | OK within 300,000 symbols, then SER within 1.5 times the model at its best phase | no OK, the follower stays in SILENT with pair 0 (phase 0) or pairs 1 and 3 (phase 48) between 13.8 and 17.3 dB; the model makes 0 errors in 4,000,000 at its best phase (missed) | `make test` (`phase_follower_100m_0`, `phase_follower_100m_48`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
-| Deliberate test bugs of `dv/mutants/mutants.tsv` caught | every row killed or proven equivalent, at most two waived | 28 of 30 killed, rows 7 and 27 proven equivalent with eqy, none waived, in 686 s | `make mutants` |
+| Deliberate test bugs of `dv/mutants/mutants.tsv` caught | every row killed or proven equivalent, at most two waived | 28 of 30 killed, rows 7 and 27 proven equivalent with eqy, none waived. In the last `.ci/run` row 28 survived its named test and was then killed by `adapt_clamps` in a run of that row alone | `make mutants` |
 
 The 10**6-symbol SER figure comes from the `ser_100m` test alone under the
 settings of `make -C dv long` (its channel and model files and `+LONG`), about
