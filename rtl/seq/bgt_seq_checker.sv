@@ -80,8 +80,6 @@ module bgt_seq_checker
   logic [ADAPT_UNITS-1:0] reinit_expected;
   logic follower_training;
   logic [1:0] holdoff_history;
-  localparam logic [ADAPT_UNITS-1:0] EQUALIZER_MASK = (ADAPT_UNITS'(1) << ADAPT_FFE)
-      | (ADAPT_UNITS'(1) << ADAPT_DFE) | (ADAPT_UNITS'(1) << ADAPT_GAIN);
   logic run_restart_expected;
   logic force_expected;
   logic hold_expected;
@@ -231,7 +229,7 @@ module bgt_seq_checker
   assign cold_expected = idle_entry && !reg_seq_config.warm_restart;
   assign reinit_expected = (cold_expected || reg_seq_retrain
       || (expiry_expected && (phs_seq_phase == PHASE_TRAINING))) ?
-      ~reg_seq_config.freeze & ~(follower_training ? EQUALIZER_MASK : '0) : '0;
+      ~reg_seq_config.freeze & ~(follower_training ? EQUALIZER_UNITS : '0) : '0;
   assign follower_training = (phs_seq_phase == PHASE_TRAINING) && (phs_seq_role == ROLE_FOLLOWER);
 
   // Qualify the pairs from the averages
