@@ -1,4 +1,15 @@
-// Clock, ports and the netlist under test
+// Port widths, clock, ports and the netlist under test
+
+  localparam NUM_PAIRS = 4;
+  localparam LANES = 2;
+  localparam ADC_W = 10;
+  localparam CODE_W = 3;
+  localparam DAC_W = 10;
+  localparam SOFT_W = 12;
+  localparam AFE_PHASE_W = 7;
+  localparam AFE_GAIN_W = 6;
+  localparam SYMBOLS = NUM_PAIRS * LANES;
+  localparam HALF_PERIOD = 8;
 
   reg clk = 1'b0;
 

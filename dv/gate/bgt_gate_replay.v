@@ -4,22 +4,12 @@
 
 module bgt_gate_replay;
 
-  localparam NUM_PAIRS = 4;
-  localparam LANES = 2;
-  localparam ADC_W = 10;
-  localparam CODE_W = 3;
-  localparam DAC_W = 10;
-  localparam SOFT_W = 12;
-  localparam AFE_PHASE_W = 7;
-  localparam AFE_GAIN_W = 6;
-  localparam SYMBOLS = NUM_PAIRS * LANES;
-  localparam HALF_PERIOD = 8;
+  // Port widths, clock, ports and the netlist
+  `include "bgt_gate_dut.vh"
+
   localparam PRINT_LIMIT = 40;
   localparam PROGRESS_CYCLES = 50;
   localparam WIDEST = SYMBOLS * SOFT_W;
-
-  // Clock, ports and the netlist
-  `include "bgt_gate_dut.vh"
 
   // Expected outputs and their checked bits
   reg [SYMBOLS*DAC_W-1:0] dac_expected, dac_care;

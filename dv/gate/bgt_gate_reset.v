@@ -4,16 +4,9 @@
 
 module bgt_gate_reset;
 
-  localparam NUM_PAIRS = 4;
-  localparam LANES = 2;
-  localparam ADC_W = 10;
-  localparam CODE_W = 3;
-  localparam DAC_W = 10;
-  localparam SOFT_W = 12;
-  localparam AFE_PHASE_W = 7;
-  localparam AFE_GAIN_W = 6;
-  localparam SYMBOLS = NUM_PAIRS * LANES;
-  localparam HALF_PERIOD = 8;
+  // Port widths, clock, ports and the netlist
+  `include "bgt_gate_dut.vh"
+
   localparam RESET_CYCLES = 5;
   localparam AFE_PHASE_RESET = 0;
   localparam AFE_GAIN_RESET = 32;
@@ -22,9 +15,6 @@ module bgt_gate_reset;
 
   // Cycles checked after the release, past the rise of the RX valid in cycle 10
   localparam CHECK_CYCLES = 32;
-
-  // Clock, ports and the netlist
-  `include "bgt_gate_dut.vh"
 
   integer edges;
   integer cycle;
