@@ -130,6 +130,24 @@ def slice_levels(value, training):
     return np.clip(np.floor(value + 0.5), -2.0, 2.0)
 
 
+def canceller_map():
+    """Echo and NEXT as one canceller of 272 taps per pair: source pair, lag and update turn per tap."""
+    taps = EC_TAPS + NEXT_FILTERS * NEXT_TAPS
+    source = np.zeros((PAIRS, taps), dtype=np.int64)
+    lag = np.zeros((PAIRS, taps), dtype=np.int64)
+    turn = np.zeros(taps, dtype=np.int64)
+    for pair in range(PAIRS):
+        source[pair, :EC_TAPS] = pair
+        lag[pair, :EC_TAPS] = WINDOW_START + np.arange(EC_TAPS)
+        turn[:EC_TAPS] = np.arange(EC_TAPS) % 4
+        for j in range(NEXT_FILTERS):
+            span = slice(EC_TAPS + j * NEXT_TAPS, EC_TAPS + (j + 1) * NEXT_TAPS)
+            source[pair, span] = (pair + 1 + j) % PAIRS
+            lag[pair, span] = WINDOW_START + np.arange(NEXT_TAPS)
+            turn[span] = np.arange(NEXT_TAPS) % 4
+    return taps, source, lag, np.array([turn == k for k in range(4)], dtype=float)
+
+
 class Link:
     """Line, partner and local transmitter of one port, generated block by block."""
 
@@ -183,24 +201,11 @@ class Receiver:
         # Echo and NEXT as one canceller of 272 taps per pair, with the scale of each tap
         echo_scale = 2.0 ** (np.array(echo_shift, dtype=float) - 3.0)
         next_scale = 2.0 ** (np.array(next_shift, dtype=float) - 3.0)
-        taps = EC_TAPS + NEXT_FILTERS * NEXT_TAPS
+        taps, self.cancel_source, self.cancel_lag, self.cancel_turn = canceller_map()
         self.cancel_scale = np.zeros((PAIRS, taps))
-        self.cancel_source = np.zeros((PAIRS, taps), dtype=int)
-        self.cancel_lag = np.zeros((PAIRS, taps), dtype=int)
-        turn = np.zeros(taps, dtype=int)
-        for pair in range(PAIRS):
-            self.cancel_scale[pair, :EC_TAPS] = echo_scale[pair]
-            self.cancel_scale[pair, EC_TAPS:] = next_scale[pair]
-            self.cancel_source[pair, :EC_TAPS] = pair
-            self.cancel_lag[pair, :EC_TAPS] = WINDOW_START + np.arange(EC_TAPS)
-            turn[:EC_TAPS] = np.arange(EC_TAPS) % 4
-            for j in range(NEXT_FILTERS):
-                span = slice(EC_TAPS + j * NEXT_TAPS, EC_TAPS + (j + 1) * NEXT_TAPS)
-                self.cancel_source[pair, span] = (pair + 1 + j) % PAIRS
-                self.cancel_lag[pair, span] = WINDOW_START + np.arange(NEXT_TAPS)
-                turn[span] = np.arange(NEXT_TAPS) % 4
+        self.cancel_scale[:, :EC_TAPS] = echo_scale[:, None]
+        self.cancel_scale[:, EC_TAPS:] = next_scale[:, None]
         self.cancel_limit = CANCEL_LIMIT * self.cancel_scale * 2.0 ** -18
-        self.cancel_turn = np.array([turn == k for k in range(4)], dtype=float)
         self.cancel_mask = np.zeros((2, taps))
         self.cancel_mask[0, :EC_TAPS] = 1.0
         self.cancel_mask[1, EC_TAPS:] = 1.0
@@ -866,23 +871,9 @@ class PortBatch:
         self.echo_length = echo_length
 
     def build_canceller_maps(self):
-        # Echo and NEXT as one canceller of 272 taps per pair, source pair and lag per tap
-        taps = EC_TAPS + NEXT_FILTERS * NEXT_TAPS
-        self.cancel_source = np.zeros((PAIRS, taps), dtype=np.int64)
-        self.cancel_lag = np.zeros((PAIRS, taps), dtype=np.int64)
+        taps, self.cancel_source, self.cancel_lag, self.cancel_turn = canceller_map()
         self.cancel_is_next = np.zeros(taps, dtype=bool)
-        turn = np.zeros(taps, dtype=np.int64)
-        for pair in range(PAIRS):
-            self.cancel_source[pair, :EC_TAPS] = pair
-            self.cancel_lag[pair, :EC_TAPS] = WINDOW_START + np.arange(EC_TAPS)
-            turn[:EC_TAPS] = np.arange(EC_TAPS) % 4
-            for j in range(NEXT_FILTERS):
-                span = slice(EC_TAPS + j * NEXT_TAPS, EC_TAPS + (j + 1) * NEXT_TAPS)
-                self.cancel_source[pair, span] = (pair + 1 + j) % PAIRS
-                self.cancel_lag[pair, span] = WINDOW_START + np.arange(NEXT_TAPS)
-                turn[span] = np.arange(NEXT_TAPS) % 4
         self.cancel_is_next[EC_TAPS:] = True
-        self.cancel_turn = np.array([turn == k for k in range(4)], dtype=float)
         scale = 2.0 ** (np.where(self.cancel_is_next[None, None, :], self.cancel_shift[:, :, 1:2],
                                  self.cancel_shift[:, :, 0:1]) - 3.0)
         self.cancel_scale = scale
