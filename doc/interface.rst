@@ -124,6 +124,14 @@ transfer up through the reset, it completes in cycle 0 or later on the reset
 values of the registers. A requester that is reset with the block must start the
 transfer again.
 
+These outcomes hold when ``rst_n`` asserts at least the ``rst_n``-to-``pready``
+delay plus the requester's setup time before a rising edge of ``clk``. Because
+``pready`` is cleared through a flop with an asynchronous clear, a later
+assertion can let the requester sample ``pready`` high at that edge while the
+registers are already cleared. It then takes a write that had no effect as
+done, or a read that mixes old and reset bits. Where ``rst_n`` can assert that
+close to an edge, the requester must be idle or be reset with the block.
+
 ``dsp_afe_phase`` and ``dsp_afe_gain`` come from flops without reset that load
 the phase command and the gain code on every clock edge, so they change only on
 clock edges, also when reset asserts. In reset the command and the code hold the
@@ -310,9 +318,9 @@ state except the two cases in `Wait states`_.
      - RW1C
      - 0x0000_0000
      - [0] MAXWAIT, [1] RETRAIN, [2] RAIL_STEP, [3] TIMING_LIMIT,
-       [4] FREQ_CLAMP, [11:8] OVERLOAD per pair; each is set by its counter's
-       event, also when the counter has stopped at 65535, and cleared by
-       writing 1
+       [4] FREQ_CLAMP, [11:8] OVERLOAD per pair; each is set at the end of
+       the cycle in which its counter counts the event, also when the counter
+       has stopped at 65535, and cleared by writing 1
    * - 0x080 + 4p
      - CNT_CLAMP[p]
      - RO, write clears
@@ -609,14 +617,14 @@ includes it.
      - ``c + 1``
    * - CNT_MAXWAIT
      - an expiry at the end of cycle ``c``
-     - ``c + 1``
+     - ``c``
    * - CNT_RETRAIN
      - the status goes NOT_OK at the end of cycle ``c`` with the phase of
        ``c`` DATA
-     - ``c + 1``
+     - ``c``
    * - CNT_OVERLOAD
      - a hold-off active in cycle ``c`` and not in ``c - 1``
-     - ``c + 1``
+     - ``c``
 
 Transfer rules
 ~~~~~~~~~~~~~~

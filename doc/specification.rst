@@ -553,8 +553,8 @@ cycle, so the counter still grows by at most two per cycle. The delay matches an
 AFE that applies a new code 3 cycles after it is on the port. The compensation
 is applied also while the pair's overload hold-off is active, because it is not
 an update. While the gain trim is frozen the gain loop makes no step at all (see
-`AFE gain loop`_), so the gain trim never needs a compensation that it cannot
-take.
+`AFE gain loop`_). A compensation that comes due while the gain trim is frozen
+is dropped.
 
 Where several writes meet on one coefficient in one cycle, an APB load wins over
 a reinitialization, a reinitialization over a gain compensation, and a gain
@@ -597,7 +597,10 @@ the pair wrapper ``bgt_pair``, which is instantiated four times in ``bgt_top``.
 Every module has ``clk`` and the synchronized reset ``rst_n`` (asynchronous
 assertion, synchronous release). Tap counts are parameters with the package
 values as defaults. The cycles below are those of the symbol pair ``2n``,
-``2n+1``, and every unit output is a register.
+``2n+1``. Every unit output is a register, except that ``bgt_seq`` forms its
+adaptation control, reinitialization pulses, timing and gain-loop modes,
+hold-off flags and maxwait, retrain and overload events in the cycle in which
+they act.
 
 .. list-table:: Unit boundaries
    :header-rows: 1
@@ -804,9 +807,12 @@ Far-end detection
 
 The far-end flag is set at the end of a cycle in which ``A_res`` of every pair
 in STATUS_PAIRS has been at least FAR_END_LEVEL in each of the last
-FAR_END_HOLD cycles. The run counter restarts in every cycle whose step does not
+FAR_END_HOLD cycles. The rule has one run counter for all counted pairs, and
+with STATUS_PAIRS 0 its condition holds in every cycle. The run counter
+restarts in every cycle whose step does not
 have EXIT_FAR_END set, so only the residual that is left after the echo-training
-steps counts, and not the local echo before it is cancelled. The flag is
+steps counts, and not the local echo before it is cancelled. With FAR_END_HOLD 0
+or 1 the flag can also be set in a step without EXIT_FAR_END. The flag is
 cleared by every restart of the schedule, which wins over setting it in the same
 cycle. It lets the
 leader leave its echo-training steps when the follower starts to transmit.
@@ -819,14 +825,17 @@ symbol set of cycle ``c``, pair ``p`` is good in cycle ``c`` when
 ``A_sig >= SIGNAL[set]``, ``A_mse < MSE_OK[set]`` and its overload hold-off is
 not active (its averages are frozen then), and failing when
 ``A_mse > MSE_FAIL[set]``, or ``A_sig < SIGNAL[set]``, or it is overloaded. Only
-the pairs in STATUS_PAIRS count.
+the pairs in STATUS_PAIRS count. With STATUS_PAIRS 0 the good condition holds in
+every cycle and no pair counts as failing.
 
 * The status goes OK at the end of a cycle in which every counted pair has been
   good in each of the last OK_HOLD cycles, minwait has elapsed and the step
-  does not hold the status.
+  does not hold the status. The rule has one run counter, for the condition
+  that every counted pair is good.
 * It goes NOT_OK at the end of a cycle in which some counted pair has been
   failing in each of the last FAIL_HOLD cycles and the step does not hold the
-  status. Each pair has its own failing run counter.
+  status. Each pair has its own failing run counter, which runs whether or not
+  the pair is in STATUS_PAIRS.
 * It is forced NOT_OK in reset, in IDLE, at the restart of the follower's
   TRAINING schedule on entry to TRAINING, at a maxwait expiry and by a retrain
   command. The
@@ -968,7 +977,8 @@ reset the same holds for the first two cycles. The detector adds two cycles to
 the loop latency, and the double-precision model has the same delay.
 
 ``KP`` and ``KI`` are the acquire or the track gains of TIMING_GAIN. A clamp of
-``I`` counts in CNT_FREQ_CLAMP. The leader always holds. With no pair in
+``I`` counts in CNT_FREQ_CLAMP, also when a reinitialization of the loop
+replaces that update. The leader always holds. With no pair in
 TIMING_PAIRS, or SCALE 0, ``D`` is ``-TARGET``.
 
 The phase command ``cmd`` moves toward the integer part of ``PHI`` by at most one
@@ -1017,8 +1027,11 @@ steps`_). A write to the AFE register sets the code to GAIN at the end of the
 cycle after the write completes, without compensation, and so does a cold
 restart. Either discards a step decided in that cycle (a rail step is still
 counted) and every compensation still pending, so the gain trim and the code
-start from their new values together. A single 64-symbol burst spans at most
-two windows, so it never steps the code down. The target band
+start from their new values together. A compensation due at the end of that
+cycle is still applied after an AFE write, and at a cold restart the
+reinitialization of the gain trim wins over it. With WINDOW 5 or more, a single
+64-symbol burst spans at most two windows, so it never steps the code down. The
+target band
 LOW..HIGH leaves room above the first signal for the second one and for PAM5
 peaks, and the schedule runs the loop again, down only, when the second signal
 appears.
@@ -1207,7 +1220,7 @@ figures prints it against its target.
      - the same channel and noise as the model, at 0 m, 50 m and 100 m
      - within 0.5 dB of a double-precision model of the same architecture
    * - Residual echo plus NEXT
-     - steady state on 0 m cable
+     - steady state on 0 m cable, the ADC's quantization excluded
      - at least 45 dB below the canceller's input echo power
    * - Loc_rcvr_status OK
      - both roles, with 150 ppm between the two clocks
