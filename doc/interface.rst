@@ -232,6 +232,12 @@ state except the two cases in `Wait states`_.
      - RW
      - 0x0000_0000
      - [4p+1:4p] echo shift ``SE_p``, [4p+3:4p+2] NEXT shift ``SN_p``
+   * - 0x01C
+     - FFE_PRE_INIT
+     - RW
+     - 0x0005_0000
+     - [19:0] initial stored value of FFE tap ``P-1``, two's complement,
+       clamped to the FFE range when written
    * - 0x020
      - COEF_ADDR
      - RW
@@ -381,6 +387,11 @@ state except the two cases in `Wait states`_.
      - RO
      - 0x0000_0000
      - [30:0] ``A_res`` of pair ``p``
+   * - 0x0F0 + 4p
+     - POLARITY[p]
+     - RO
+     - 0x0000_0000
+     - [31:0] ``A_pol`` of pair ``p``, sign-extended
    * - 0x100
      - TIMING_GAIN
      - RW

@@ -28,7 +28,7 @@ later (odd) one.
   the slicer error of output symbol ``m``.
 
 Every stream is zero at negative indices, because all state is reset to zero
-(the FFE main tap and the gain trim excepted, see `Reset`_). This includes the
+(the FFE taps ``P`` and ``P-1`` and the gain trim excepted, see `Reset`_). This includes the
 FFE output: ``f[m]`` is zero for ``m < 0``, although the formula below would
 reach the samples ``x[0]`` to ``x[3]`` through the precursor taps.
 
@@ -537,8 +537,9 @@ Reinitialization and gain steps
 
 A reinitialization of a unit sets every coefficient of the unit, in every pair,
 at the end of one cycle: echo, NEXT and DFE to 0, the FFE taps to 0 except the
-main tap, which takes FFE_MAIN_INIT, and the gain trim to GAIN_INIT (both as
-held in that cycle). A frozen unit is never reinitialized.
+main tap and tap ``P-1``, which take FFE_MAIN_INIT and FFE_PRE_INIT, and the
+gain trim to GAIN_INIT (all as held in that cycle). A frozen unit is never
+reinitialized.
 
 A step of the AFE gain code by the gain loop is compensated in the gain trim of
 every pair, ``AGC_COMP_DELAY`` = 9 cycles after the cycle in which the loop
@@ -579,8 +580,9 @@ the APB address decode for the access phase. That register loads the decode in
 every cycle with ``psel`` high, also in reset, so that a transfer held up through
 a reset finds its decode in cycle 0. The others are reset: the datapath delay lines
 and pipeline registers to zero, every echo, NEXT and DFE coefficient and every
-FFE tap except the main tap to zero, the FFE main tap to 1.0 (stored 262144)
-and the gain trim to 3.0 (stored 196608), and the configuration registers to
+FFE tap except taps ``P`` and ``P-1`` to zero, the FFE main tap to 1.0
+(stored 262144), tap ``P-1`` to 1.25 (stored 327680) and the gain trim to 3.0
+(stored 196608), and the configuration registers to
 the reset values of the interface document. While the block is in reset the APB
 port answers no transfer (PREADY low), the RX valid is low, the soft symbols and
 decisions are zero and the DAC words are zero. No input port is taken in reset.
@@ -625,7 +627,8 @@ they act.
        adaptation control, error and decision, reinitialization, initial
        values, gain-step compensation
      - ``f`` of both lanes (cycle ``n + 7``), used ``c[P-1]`` and
-       ``c[P+1]``, saturation flags, coefficient read data
+       ``c[P+1]``, the update regressors ``x[2n]``, ``x[2n+1]`` and
+       ``x[2n+2]`` (cycle ``n + 9``), saturation flags, coefficient read data
    * - ``bgt_dfe_slicer``
      - ``f``, ``E``, ``N`` (cycle ``n + 7``), training-set select, coefficient
        request
@@ -639,6 +642,7 @@ they act.
      - held phase, held role, illegal-code event
    * - ``bgt_seq``
      - held phase and role, symbol set, ``e``, ``r``, ``a`` of every pair
+       (cycle ``n + 9``), ``x[2n]`` to ``x[2n+2]`` of every pair from the FFE
        (cycle ``n + 9``), raw ADC samples (cycle ``n``), sequencer
        configuration, schedule table, retrain command
      - adaptation control of every pair, reinitialization pulses, timing
@@ -770,6 +774,22 @@ TRAINING does not fail while they settle again.
 With ``E[a**2] = 2``, ``A_sig`` settles at ``2**25``. A slicer SNR of ``S`` dB
 gives ``A_mse = 2**25 * 10**(-S/10)``.
 
+Each pair also keeps a polarity average ``A_pol`` (s21, 8 fraction bits) of the
+decision times the two ADC samples that the main tap and tap ``P-1`` weight for
+that symbol. For every symbol ``m`` whose updates are computed in cycle ``c``,
+in symbol order::
+
+    v[m]  = a[m] * (x[m] + x[m+1])                                     (s13)
+    A_pol <- A_pol + rshift(v[m] * 256 - A_pol, 8)
+
+``A_pol`` holds, restarts and waits in IDLE exactly as ``A_sig`` does, and it
+restarts at 0. It stays within the range of ``v[m] * 256``. The cable pulse is
+positive at the two samples nearest its peak, so the decisions of a pair that
+follows the partner correlate positively with ``x[m] + x[m+1]`` whichever of
+the two samples the equalizer took as its cursor, and decisions of the
+opposite sign make ``A_pol`` negative. The MSE cannot tell such a pair from a
+right one.
+
 Overload hold-off
 ~~~~~~~~~~~~~~~~~
 
@@ -822,16 +842,18 @@ Loc_rcvr_status
 
 Loc_rcvr_status is evaluated in SILENT, TRAINING and DATA. With ``set`` the
 symbol set of cycle ``c``, pair ``p`` is good in cycle ``c`` when
-``A_sig >= SIGNAL[set]``, ``A_mse < MSE_OK[set]`` and its overload hold-off is
-not active (its averages are frozen then), and failing when
-``A_mse > MSE_FAIL[set]``, or ``A_sig < SIGNAL[set]``, or it is overloaded. Only
-the pairs in STATUS_PAIRS count. With STATUS_PAIRS 0 the good condition holds in
+``A_sig >= SIGNAL[set]``, ``A_mse < MSE_OK[set]`` and ``A_pol > 0``, and
+failing when ``A_mse > MSE_FAIL[set]``, or ``A_sig < SIGNAL[set]``, or
+``A_pol < 0``, or it is overloaded. Only the pairs in STATUS_PAIRS count. With STATUS_PAIRS 0 the good condition holds in
 every cycle and no pair counts as failing.
 
 * The status goes OK at the end of a cycle in which every counted pair has been
   good in each of the last OK_HOLD cycles, minwait has elapsed and the step
   does not hold the status. The rule has one run counter, for the condition
-  that every counted pair is good.
+  that every counted pair is good, and it pauses in a cycle in which the
+  overload hold-off of a counted pair is active. The averages are frozen then,
+  so a pair that was good stays good through an isolated rail sample, and the
+  status cannot go OK on frozen averages.
 * It goes NOT_OK at the end of a cycle in which some counted pair has been
   failing in each of the last FAIL_HOLD cycles and the step does not hold the
   status. Each pair has its own failing run counter, which runs whether or not
@@ -894,8 +916,8 @@ its first step. The timing loop and the gain code are kept, because the
 follower's TRAINING steps do not acquire timing again. In DATA the status drop
 then takes the port back through IDLE, where the cold restart happens.
 
-The initial values are FFE_MAIN_INIT and GAIN_INIT for the FFE main tap and the
-gain trim, 0 for every other coefficient, the AFE register's PHASE (with a zero
+The initial values are FFE_MAIN_INIT, FFE_PRE_INIT and GAIN_INIT for the FFE
+main tap, tap ``P-1`` and the gain trim, 0 for every other coefficient, the AFE register's PHASE (with a zero
 fraction and a zero integrator) for the timing loop and its GAIN for the gain
 code.
 
@@ -1179,15 +1201,24 @@ The cancellers' gradient stays unbiased with a few percent of wrong training
 decisions, because the decision errors do not correlate with the local
 symbols. The interface document gives the register words.
 
+The FFE starts with tap ``P-1`` at 1.25 (FFE_PRE_INIT) beside the main tap at
+1.0, so it starts as the sum of the sample at the cursor and the sample after
+it, the later one weighted 1.25. Every pair has its own arrival phase under the one
+AFE phase, and a pair that samples its pulse near half a UI from the peak sees
+two nearly equal samples, which close the eye. An FFE that starts as the main
+tap alone and adapts on decisions that do not yet follow the partner then
+falls into a state of least output power (the taps next to the main tap near
+-0.5 to -1, the gain trim at its limit) or settles on the negated partner
+symbols, and it does not leave either state. The summed start opens the eye at
+every arrival phase. A pair that samples its pulse late then decides the
+partner symbol after the one that it would decide with the main tap alone.
+The start-up study of the test plan chose the start
+over the arrival phases at 0 and 50 m.
+
 In step 12 the echo and NEXT cancellers keep adapting from the residual while
 the gain trim and DFE acquire, so that they follow the change of the FFE
 output that the gain trim makes. The FFE is held in step 12 and starts in step
-13. Where the leader's fixed phase puts two nearly equal samples at the pulse
-peak, the eye is closed at the start of the step, and an FFE that adapts on
-decisions that do not yet follow the partner falls into a state of least
-output power (the taps next to the main tap near -0.45, the gain trim at its
-limit) from which it does not recover. The DFE's first tap opens such an eye
-before the FFE moves. The cancellers' time constant at shift 8 is
+13. The cancellers' time constant at shift 8 is
 shorter than the gain trim's at shift 8, because the residual error is larger
 than the slicer error during acquisition. The estimates are not scaled with the
 gain trim.
