@@ -539,7 +539,10 @@ A reinitialization of a unit sets every coefficient of the unit, in every pair,
 at the end of one cycle: echo, NEXT and DFE to 0, the FFE taps to 0 except the
 main tap and tap ``P-1``, which take FFE_MAIN_INIT and FFE_PRE_INIT, and the
 gain trim to GAIN_INIT (all as held in that cycle). A frozen unit is never
-reinitialized.
+reinitialized. The rules for a pair with a negative ``A_pol`` (see `Timers`_
+and `Restarts`_) reinitialize the FFE, DFE and gain trim of that pair alone in
+the same way, in the same cycle as a reinitialization of the whole unit would
+be.
 
 A step of the AFE gain code by the gain loop is compensated in the gain trim of
 every pair, ``AGC_COMP_DELAY`` = 9 cycles after the cycle in which the loop
@@ -677,7 +680,7 @@ Start-up sequencer
 The sequencer follows the training phase from PHY control and, for each role
 and phase, runs a schedule of steps. A step sets which units adapt, with which
 step shifts and error source, what the timing loop and the AFE gain loop do, and
-whether Loc_rcvr_status may change. The sequencer also keeps three averages per
+whether Loc_rcvr_status may change. The sequencer also keeps four averages per
 pair, the overload hold-off, the minwait and maxwait timers and
 Loc_rcvr_status.
 
@@ -754,7 +757,7 @@ restart, the restart wins.
 Averages
 ~~~~~~~~
 
-Each pair keeps three exponential averages, each 31 bits wide with 8 fraction
+Each pair keeps three exponential averages of squares, each 31 bits wide with 8 fraction
 bits below the squared soft-symbol LSB (``2**-24`` level squared). For every
 symbol ``m`` whose updates are computed in cycle ``c``, in symbol order::
 
@@ -848,12 +851,13 @@ failing when ``A_mse > MSE_FAIL[set]``, or ``A_sig < SIGNAL[set]``, or
 every cycle and no pair counts as failing.
 
 * The status goes OK at the end of a cycle in which every counted pair has been
-  good in each of the last OK_HOLD cycles, minwait has elapsed and the step
-  does not hold the status. The rule has one run counter, for the condition
-  that every counted pair is good, and it pauses in a cycle in which the
-  overload hold-off of a counted pair is active. The averages are frozen then,
-  so a pair that was good stays good through an isolated rail sample, and the
-  status cannot go OK on frozen averages.
+  good in each of the last OK_HOLD cycles in which the rule did not pause,
+  minwait has elapsed and the step does not hold the status. The rule has one
+  run counter, for the condition that every counted pair is good, and it
+  pauses in a cycle in which the overload hold-off of a counted pair is active,
+  so no pair is checked in such a cycle. The pair in hold-off has its averages
+  frozen, so an isolated rail sample does not restart the run, and the status
+  cannot go OK in that cycle.
 * It goes NOT_OK at the end of a cycle in which some counted pair has been
   failing in each of the last FAIL_HOLD cycles and the step does not hold the
   status. Each pair has its own failing run counter, which runs whether or not
@@ -894,7 +898,10 @@ TRAINING every unfrozen coefficient is reinitialized as well, whatever
 CTRL.WARM_RESTART says, because the filters that failed to train are then
 better started afresh, except that the follower keeps its FFE, DFE and gain
 trim. Its TRAINING steps gate these units by MSE_GATE, and from their initial
-values no pair reaches the gate. Training therefore retries at maxwait intervals and never
+values no pair reaches the gate. In both phases and for both roles an expiry
+also reinitializes the FFE, DFE and gain trim of every pair whose ``A_pol`` is
+below 0 in the expiry cycle, because such a pair decides the negated partner
+symbols and adaptation does not bring it back. Training therefore retries at maxwait intervals and never
 stops, and a replug in DATA counts no expiry. Note that a maxwait restart in
 TRAINING keeps ``PHI`` and ``I``, and no step of the follower's TRAINING
 schedule acquires. A follower whose timing has lost the partner on every pair
@@ -908,7 +915,8 @@ The end of a cycle in which the phase becomes IDLE (IDLE now, another phase in
 the previous cycle) restarts the block: the timing loop and the gain code take
 their initial values and every unfrozen unit is reinitialized, unless
 CTRL.WARM_RESTART is set, in which case the coefficients, the gain code and the
-timing loop are kept. A write of 1 to RETRAIN restarts training in any phase:
+timing loop are kept, except the FFE, DFE and gain trim of every pair whose
+``A_pol`` is below 0 in that cycle, which are reinitialized. A write of 1 to RETRAIN restarts training in any phase:
 every unfrozen unit is reinitialized, except the FFE, DFE and gain trim in the
 follower's TRAINING, the status is forced NOT_OK, the minwait
 timer and the averages restart, and the schedule of the current phase restarts at
