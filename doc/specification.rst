@@ -28,7 +28,7 @@ later (odd) one.
   the slicer error of output symbol ``m``.
 
 Every stream is zero at negative indices, because all state is reset to zero
-(the FFE taps ``P`` and ``P-1`` and the gain trim excepted, see `Reset`_). This includes the
+(the FFE main tap and the gain trim excepted, see `Reset`_). This includes the
 FFE output: ``f[m]`` is zero for ``m < 0``, although the formula below would
 reach the samples ``x[0]`` to ``x[3]`` through the precursor taps.
 
@@ -537,12 +537,19 @@ Reinitialization and gain steps
 
 A reinitialization of a unit sets every coefficient of the unit, in every pair,
 at the end of one cycle: echo, NEXT and DFE to 0, the FFE taps to 0 except the
-main tap and tap ``P-1``, which take FFE_MAIN_INIT and FFE_PRE_INIT, and the
-gain trim to GAIN_INIT (all as held in that cycle). A frozen unit is never
-reinitialized. The rules for a pair with a negative ``A_pol`` (see `Timers`_
+main tap, which takes FFE_MAIN_INIT, and the gain trim to GAIN_INIT (both as
+held in that cycle). A frozen unit is never reinitialized. The rules for a pair with a negative ``A_pol`` (see `Timers`_
 and `Restarts`_) reinitialize the FFE, DFE and gain trim of that pair alone in
 the same way, in the same cycle as a reinitialization of the whole unit would
 be.
+
+A step with PRESET set loads tap ``P-1`` of the FFE of every pair with
+FFE_PRE_INIT (as held in that cycle) at the end of the first cycle of the step,
+the cycle in which its step timer is 0. The preset is skipped while the FFE is
+frozen, while ADAPT_CTRL.SOFTWARE is set and while CTRL.WARM_RESTART is set, so
+that software and a warm restart keep the taps they have. It ranks below an APB
+load and a reinitialization and above an LMS update of the same cycle, and a
+discarded update's clamp is still counted.
 
 A step of the AFE gain code by the gain loop is compensated in the gain trim of
 every pair, ``AGC_COMP_DELAY`` = 9 cycles after the cycle in which the loop
@@ -583,9 +590,8 @@ the APB address decode for the access phase. That register loads the decode in
 every cycle with ``psel`` high, also in reset, so that a transfer held up through
 a reset finds its decode in cycle 0. The others are reset: the datapath delay lines
 and pipeline registers to zero, every echo, NEXT and DFE coefficient and every
-FFE tap except taps ``P`` and ``P-1`` to zero, the FFE main tap to 1.0
-(stored 262144), tap ``P-1`` to 1.25 (stored 327680) and the gain trim to 3.0
-(stored 196608), and the configuration registers to
+FFE tap except the main tap to zero, the FFE main tap to 1.0 (stored 262144)
+and the gain trim to 3.0 (stored 196608), and the configuration registers to
 the reset values of the interface document. While the block is in reset the APB
 port answers no transfer (PREADY low), the RX valid is low, the soft symbols and
 decisions are zero and the DAC words are zero. No input port is taken in reset.
@@ -748,6 +754,9 @@ and ADAPT_STEP) gives:
   forced NOT_OK,
 * GATE, which holds the FFE, DFE and gain trim of a pair while its MSE is at
   or above MSE_GATE (see `Control`_). It has no field in ADAPT_CTRL.
+* PRESET, which loads tap ``P-1`` of every FFE with FFE_PRE_INIT in the first
+  cycle of the step (see `Reinitialization and gain steps`_). It has no field
+  in ADAPT_CTRL.
 
 In software mode the schedule, its step timer, the far-end flag and STATUS.STEP
 run on as they would without it. STATUS.STEP shows the index of the last step
@@ -924,8 +933,8 @@ its first step. The timing loop and the gain code are kept, because the
 follower's TRAINING steps do not acquire timing again. In DATA the status drop
 then takes the port back through IDLE, where the cold restart happens.
 
-The initial values are FFE_MAIN_INIT, FFE_PRE_INIT and GAIN_INIT for the FFE
-main tap, tap ``P-1`` and the gain trim, 0 for every other coefficient, the AFE register's PHASE (with a zero
+The initial values are FFE_MAIN_INIT and GAIN_INIT for the FFE main tap and the
+gain trim, 0 for every other coefficient, the AFE register's PHASE (with a zero
 fraction and a zero integrator) for the timing loop and its GAIN for the gain
 code.
 
@@ -1144,7 +1153,7 @@ gain trim.
      - gain loop
      -
      - hold
-     -
+     - PRESET
      - 16
    * - 9
      - leader TRAINING
@@ -1209,19 +1218,24 @@ The cancellers' gradient stays unbiased with a few percent of wrong training
 decisions, because the decision errors do not correlate with the local
 symbols. The interface document gives the register words.
 
-The FFE starts with tap ``P-1`` at 1.25 (FFE_PRE_INIT) beside the main tap at
-1.0, so it starts as the sum of the sample at the cursor and the sample after
-it, the later one weighted 1.25. Every pair has its own arrival phase under the one
-AFE phase, and a pair that samples its pulse near half a UI from the peak sees
-two nearly equal samples, which close the eye. An FFE that starts as the main
-tap alone and adapts on decisions that do not yet follow the partner then
-falls into a state of least output power (the taps next to the main tap near
--0.5 to -1, the gain trim at its limit) or settles on the negated partner
-symbols, and it does not leave either state. The summed start opens the eye at
-every arrival phase. A pair that samples its pulse late then decides the
-partner symbol after the one that it would decide with the main tap alone.
-The start-up study of the test plan chose the start
-over the arrival phases at 0 and 50 m.
+Every pair has its own arrival phase under the one AFE phase, and a pair that
+samples its pulse near half a UI from the peak sees two nearly equal samples,
+which close the eye at the start of acquisition. An FFE that starts as the main
+tap alone and adapts on decisions that do not yet follow the partner then falls
+into a state of least output power (the taps next to the main tap near -0.5 to
+-1, the gain trim at its limit) or settles on the negated partner symbols, and
+it does not leave either state. The leader holds its phase, so such a pair
+stays closed for the whole start. Step 8 therefore presets tap ``P-1`` to 1.25
+(FFE_PRE_INIT), and the leader's FFE starts as the sum of the sample at the
+cursor and the sample after it, the later one weighted 1.25. That start closes
+the eye at other arrival phases than the main tap alone, and decision-directed
+acquisition from it reaches the partner symbols over a wider range of phases
+(see the start-up study of the test plan). A pair that samples its pulse late
+then decides the partner symbol after the one that it would decide with the
+main tap alone. The follower does not preset, because its timing loop acquires
+in SILENT, and the preset would bias the tap term of the timing detector by
+-FFE_PRE_INIT per pair until the FFE has moved tap ``P-1``. Do not set PRESET in
+a step that acquires timing.
 
 In step 12 the echo and NEXT cancellers keep adapting from the residual while
 the gain trim and DFE acquire, so that they follow the change of the FFE
