@@ -538,10 +538,8 @@ Reinitialization and gain steps
 A reinitialization of a unit sets every coefficient of the unit, in every pair,
 at the end of one cycle: echo, NEXT and DFE to 0, the FFE taps to 0 except the
 main tap, which takes FFE_MAIN_INIT, and the gain trim to GAIN_INIT (both as
-held in that cycle). A frozen unit is never reinitialized. The rules for a pair with a negative ``A_pol`` (see `Timers`_
-and `Restarts`_) reinitialize the FFE, DFE and gain trim of that pair alone in
-the same way, in the same cycle as a reinitialization of the whole unit would
-be.
+held in that cycle). A frozen unit is never reinitialized. The negated-pair rule of `Loc_rcvr_status`_ reinitializes the
+FFE, DFE and gain trim of one pair alone in the same way.
 
 A step with PRESET set loads tap ``P-1`` of the FFE of every pair with
 FFE_PRE_INIT (as held in that cycle) at the end of the first cycle of the step,
@@ -883,6 +881,17 @@ step holds the status. A forced NOT_OK, and going NOT_OK, win over going OK in
 the same cycle. The overloaded rule's run counter
 restarts when the pair's hold-off is not active.
 
+A pair whose ``A_pol`` has been below 0 in each of the last FAIL_HOLD cycles
+decides the negated partner symbols, and adaptation does not bring it back.
+At the end of the cycle in which this rule fires, the FFE, DFE and gain trim of
+that pair are reinitialized (each unless frozen), its ``A_pol`` restarts at 0
+and its ``A_mse`` at its maximum, and its run counter restarts. The rule has a
+run counter per pair, counted whether or not the pair is in STATUS_PAIRS, which
+restarts and pauses with the failing run counters. It does not act while
+ADAPT_CTRL.SOFTWARE is set, and its counter then restarts. A restart of every
+average in the same cycle wins over the pair's own restart, with the same
+values.
+
 A drop of the status from OK to NOT_OK in DATA counts one retrain in
 CNT_RETRAIN. PHY control then takes the port back through IDLE, and the block
 retrains from there.
@@ -907,10 +916,7 @@ TRAINING every unfrozen coefficient is reinitialized as well, whatever
 CTRL.WARM_RESTART says, because the filters that failed to train are then
 better started afresh, except that the follower keeps its FFE, DFE and gain
 trim. Its TRAINING steps gate these units by MSE_GATE, and from their initial
-values no pair reaches the gate. In both phases and for both roles an expiry
-also reinitializes the FFE, DFE and gain trim of every pair whose ``A_pol`` is
-below 0 in the expiry cycle, because such a pair decides the negated partner
-symbols and adaptation does not bring it back. Training therefore retries at maxwait intervals and never
+values no pair reaches the gate. Training therefore retries at maxwait intervals and never
 stops, and a replug in DATA counts no expiry. Note that a maxwait restart in
 TRAINING keeps ``PHI`` and ``I``, and no step of the follower's TRAINING
 schedule acquires. A follower whose timing has lost the partner on every pair
@@ -924,8 +930,7 @@ The end of a cycle in which the phase becomes IDLE (IDLE now, another phase in
 the previous cycle) restarts the block: the timing loop and the gain code take
 their initial values and every unfrozen unit is reinitialized, unless
 CTRL.WARM_RESTART is set, in which case the coefficients, the gain code and the
-timing loop are kept, except the FFE, DFE and gain trim of every pair whose
-``A_pol`` is below 0 in that cycle, which are reinitialized. A write of 1 to RETRAIN restarts training in any phase:
+timing loop are kept. A write of 1 to RETRAIN restarts training in any phase:
 every unfrozen unit is reinitialized, except the FFE, DFE and gain trim in the
 follower's TRAINING, the status is forced NOT_OK, the minwait
 timer and the averages restart, and the schedule of the current phase restarts at
