@@ -232,12 +232,6 @@ state except the two cases in `Wait states`_.
      - RW
      - 0x0000_0000
      - [4p+1:4p] echo shift ``SE_p``, [4p+3:4p+2] NEXT shift ``SN_p``
-   * - 0x01C
-     - FFE_PRE_INIT
-     - RW
-     - 0x0005_0000
-     - [19:0] stored value that a step with PRESET loads into FFE tap ``P-1``,
-       two's complement, clamped to the FFE range when written
    * - 0x020
      - COEF_ADDR
      - RW
@@ -510,7 +504,7 @@ state except the two cases in `Wait states`_.
      - see below
      - [4:0] MASK, [5] AGC, [6] AGC_DOWN_ONLY, [8] RESIDUAL,
        [10:9] TIMING_MODE, [11] STATUS_HOLD, [12] EXIT_FAR_END, [13] LAST,
-       [14] GATE, [15] PRESET, [31:16] DURATION (units of 256 cycles)
+       [14] GATE, [31:16] DURATION (units of 256 cycles)
    * - 0x204 + 8s
      - STEP_SHIFT[s]
      - RW
@@ -551,7 +545,7 @@ reset schedule:
      - 0x0000_641F
      - 0x00A5_214A
    * - 8
-     - 0x0010_8020
+     - 0x0010_0020
      - 0x0000_0000
    * - 9
      - 0x0020_0103

@@ -541,14 +541,6 @@ main tap, which takes FFE_MAIN_INIT, and the gain trim to GAIN_INIT (both as
 held in that cycle). A frozen unit is never reinitialized. The negated-pair rule of `Loc_rcvr_status`_ reinitializes the
 FFE, DFE and gain trim of one pair alone in the same way.
 
-A step with PRESET set loads tap ``P-1`` of the FFE of every pair with
-FFE_PRE_INIT (as held in that cycle) at the end of the first cycle of the step,
-the cycle in which its step timer is 0. The preset is skipped while the FFE is
-frozen, while ADAPT_CTRL.SOFTWARE is set and while CTRL.WARM_RESTART is set, so
-that software and a warm restart keep the taps they have. It ranks below an APB
-load and a reinitialization and above an LMS update of the same cycle, and a
-discarded update's clamp is still counted.
-
 A step of the AFE gain code by the gain loop is compensated in the gain trim of
 every pair, ``AGC_COMP_DELAY`` = 9 cycles after the cycle in which the loop
 decided it::
@@ -752,9 +744,6 @@ and ADAPT_STEP) gives:
   forced NOT_OK,
 * GATE, which holds the FFE, DFE and gain trim of a pair while its MSE is at
   or above MSE_GATE (see `Control`_). It has no field in ADAPT_CTRL.
-* PRESET, which loads tap ``P-1`` of every FFE with FFE_PRE_INIT in the first
-  cycle of the step (see `Reinitialization and gain steps`_). It has no field
-  in ADAPT_CTRL.
 
 In software mode the schedule, its step timer, the far-end flag and STATUS.STEP
 run on as they would without it. STATUS.STEP shows the index of the last step
@@ -1158,7 +1147,7 @@ gain trim.
      - gain loop
      -
      - hold
-     - PRESET
+     -
      - 16
    * - 9
      - leader TRAINING
@@ -1225,22 +1214,15 @@ symbols. The interface document gives the register words.
 
 Every pair has its own arrival phase under the one AFE phase, and a pair that
 samples its pulse near half a UI from the peak sees two nearly equal samples,
-which close the eye at the start of acquisition. An FFE that starts as the main
-tap alone and adapts on decisions that do not yet follow the partner then falls
-into a state of least output power (the taps next to the main tap near -0.5 to
--1, the gain trim at its limit) or settles on the negated partner symbols, and
-it does not leave either state. The leader holds its phase, so such a pair
-stays closed for the whole start. Step 8 therefore presets tap ``P-1`` to 1.25
-(FFE_PRE_INIT), and the leader's FFE starts as the sum of the sample at the
-cursor and the sample after it, the later one weighted 1.25. That start closes
-the eye at other arrival phases than the main tap alone, and decision-directed
-acquisition from it reaches the partner symbols over a wider range of phases
-(see the start-up study of the test plan). A pair that samples its pulse late
-then decides the partner symbol after the one that it would decide with the
-main tap alone. The follower does not preset, because its timing loop acquires
-in SILENT, and the preset would bias the tap term of the timing detector by
--FFE_PRE_INIT per pair until the FFE has moved tap ``P-1``. Do not set PRESET in
-a step that acquires timing.
+which close the eye at the start of acquisition. An FFE that adapts on
+decisions that do not yet follow the partner then falls into a state of least
+output power (the taps next to the main tap near -0.5 to -1, the gain trim at
+its limit) or settles on the negated partner symbols, and it does not leave
+either state. The leader holds its phase, so such a pair stays closed for the
+whole start. The polarity rule of `Loc_rcvr_status`_ keeps a negated pair from
+qualifying and starts its equalizer again. No start value of the FFE removes
+the state of least output power at every arrival phase (see the start-up study
+of the test plan).
 
 In step 12 the echo and NEXT cancellers keep adapting from the residual while
 the gain trim and DFE acquire, so that they follow the change of the FFE
