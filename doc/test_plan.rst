@@ -943,6 +943,50 @@ cannot fill, and a tilted FFE start (tap ``P+1`` at -0.5) halved the stuck
 pairs at 100 m in the fixed-phase model but made 50 m worse, so it is not in
 the specification.
 
+A summed FFE start, tap ``P-1`` at 1.25 beside the main tap, was run as the
+study register ``ffe_pre_init`` of the cycle model (0 in the block). Both runs
+were ``make -C dv study`` with ``STUDY_ARGS="--lengths 0,50 --phases 4"``, the
+second with ``--roles leader --register ffe_pre_init=0x50000`` added, on the
+reset registers before the polarity rule.
+
+.. list-table:: Leaders with and without the summed FFE start
+   :header-rows: 1
+
+   * - Start-ups
+     - Passing, main tap alone
+     - Passing, summed start
+   * - leader, 0 m, nominal
+     - 7 of 12
+     - 8 of 12
+   * - leader, 0 m, full
+     - 6 of 12
+     - 4 of 12
+   * - leader, 50 m, nominal
+     - 2 of 12
+     - 1 of 12
+   * - leader, 50 m, full
+     - 1 of 12
+     - 1 of 12
+
+Of the 34 leaders that fail with the summed start, 30 fail with the main tap
+alone as well, and in 27 of those the same pair ends below 10 dB (mostly near
+6 dB) with both starts. The start moves the arrival phases at which a pair closes, as two
+nearly equal weights of the summed start close it elsewhere, but the state of
+least output power is reached from both. With the summed start the followers
+wound their frequency to FREQ_LIMIT in the first cycles of SILENT step 1,
+because the tap term of the timing detector starts at -1.25 per pair. Leaving
+such pairs out of the detector still gave 3 of 48 followers at 0 and 50 m
+wound up to FREQ_LIMIT, against 1 of 48 with the main tap alone (24,000-cycle
+runs of the same 48 points, status never OK). The start is not in the
+specification.
+
+The same run with the main tap alone passed 94 of 144 start-ups: the leaders
+as in the table, and 78 of 96 followers (0 m: 10, 12, 11 and 10 of 12 at
+nominal +150 and -150 ppm and full +150 and -150 ppm, 50 m: 10, 9, 7 and 9 of
+12). Three of the followers at 50 m and +150 ppm (one nominal, two full)
+entered DATA with a negated pair, 12,664 to 12,731 of 16,000 decisions wrong,
+which the polarity rule now keeps from qualifying.
+
 The grid figures above were taken before two rules of the design review
 (cases 43 and 44) entered the specification and the cycle model: the follower
 keeps its FFE, DFE and gain trim over a TRAINING restart, and the hold-off
