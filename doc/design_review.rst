@@ -497,3 +497,63 @@ known failure here, and it covers no case.
        as 1 of 6 followers at 0 m near full scale did in the start-up study."
      - The start-up study's 18 dB points (``make -C dv study``), which
        ``make test`` does not run.
+   * - 48
+     - A follower pair whose equalizer settles on the negated partner symbols
+       one symbol off has an MSE as low as a right pair (24 to 27 dB), so
+       Loc_rcvr_status qualifies it and the port decides the negated symbols
+       in DATA. The start-up study shows it in 3 of 48 followers at 50 m and
+       +150 ppm.
+     - high
+     - A polarity average ``A_pol`` of the decision times the two samples
+       under the main tap and tap ``P-1``. A pair is good only with ``A_pol``
+       above 0 and failing below 0, and a pair below 0 for FAIL_HOLD cycles
+       has its FFE, DFE and gain trim started again.
+     - ``polarity_negated``, and the decision check at every rise of the
+       status in the start-up tests.
+   * - 49
+     - A negated pair that the polarity rule only kept from qualifying was
+       never started again: maxwait keeps the follower's FFE, DFE and gain
+       trim, adaptation keeps the negated state, and with WARM_RESTART set
+       IDLE keeps them too, so the follower never links.
+     - high
+     - The negated-pair rule reinitializes the FFE, DFE and gain trim of
+       that pair alone after FAIL_HOLD cycles below 0, in any phase but IDLE
+       and outside software mode, and restarts its ``A_pol`` and ``A_mse``.
+     - ``polarity_negated``.
+   * - 50
+     - A follower near full scale at 0 m that qualified in SILENT takes about
+       one rail sample every 1,600 cycles on one pair in TRAINING. Each one
+       held the pair not good for the 15 cycles of its hold-off, so the one
+       good run counter restarted long before OK_HOLD (8,192 cycles) and the
+       status waited for a maxwait expiry, after the start-up target.
+     - high
+     - The good run counter pauses in a cycle in which the hold-off of a
+       counted pair is active, and the hold-off no longer makes a pair not
+       good. The status cannot go OK in a paused cycle.
+     - ``holdoff_pause`` and ``sparse_rail_full_scale``.
+   * - 51
+     - A summed FFE start (tap ``P-1`` at 1.25) proposed against the closed
+       eye has two nearly equal weights at other arrival phases, so it moves
+       the closed-eye phase instead of removing it, and it starts the timing
+       detector's tap term at -1.25 per pair, which winds the follower's
+       frequency to FREQ_LIMIT in SILENT.
+     - high
+     - Not taken. The start-up study of the test plan ran it: the same
+       leader pairs stay near 6 dB with both starts.
+     - The start-up study (``make -C dv study``), not in ``make test``.
+   * - 52
+     - The OK rule said that every counted pair has been good in each of the
+       last OK_HOLD cycles, but with the pause a pair that was not good only
+       in a paused cycle does not restart the run, so a model written from
+       that sentence disagrees with the counter.
+     - low
+     - The rule counts the last OK_HOLD cycles in which it did not pause, and
+       the text says that no pair is checked in a paused cycle.
+     - ``holdoff_pause``.
+   * - 53
+     - POLARITY was listed as read-only in the register map but not among
+       the read-only registers of the transfer rules, so the outcome of a
+       write was not stated.
+     - low
+     - POLARITY is in the list, so a write completes with PSLVERR.
+     - ``reg_map``.
