@@ -190,9 +190,12 @@ known failure here, and it covers no case.
      - A pair whose ADC clipped froze its averages at good values, so the
        status could go OK with the ADC saturated.
      - medium
-     - A pair is good only while its hold-off is not active, and going NOT_OK
-       wins over going OK in one cycle.
-     - Sequencer checker (``a_status_rise``, ``a_status_next``).
+     - The good run counter pauses while the hold-off of a counted pair is
+       active, so the status cannot go OK on frozen averages (case 50 replaced
+       the earlier rule, which held the pair not good), and going NOT_OK wins
+       over going OK in one cycle.
+     - Sequencer checker (``a_status_rise``, ``a_status_next``,
+       ``a_holdoff_no_rise``).
    * - 20
      - A maxwait expiry neither forced NOT_OK nor restarted the run counters,
        so the status could go OK on reinitialized filters.
