@@ -10,7 +10,8 @@ import sys
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
-SLACK_KEYS = [f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")]
+CHECKS = ("setup", "hold", "recovery", "removal")
+SLACK_KEYS = [f"{check}_{corner}" for corner in CORNERS for check in CHECKS]
 CLOCK_PERIOD_NS = 16.0
 
 # A slack this large is the analyser's infinity, which it gives when no
@@ -135,9 +136,10 @@ def main():
     parser.add_argument("units", nargs="+", help="unit, or unit=NAME:VALUE:... for its parameters")
     args = parser.parse_args()
 
-    header = ("unit", "params", "cells", "area um2", "setup slow", "hold slow",
-              "setup fast", "hold fast", "unrouted", "DRC")
-    row_format = "{:<20} {:<16} {:>7} {:>10} {:>10} {:>9} {:>10} {:>9} {:>8} {:>5}"
+    slack_header = [key.replace("_", " ") for key in SLACK_KEYS]
+    header = ("unit", "params", "cells", "area um2", *slack_header, "unrouted", "DRC")
+    row_format = ("{:<20} {:<16} {:>7} {:>10} " + " ".join(f"{{:>{len(name)}}}" for name in slack_header)
+                  + " {:>8} {:>5}")
     print(f"pnr: reading the reports of {len(args.units)} units in {args.work}")
     print(row_format.format(*header))
     passed = 0
@@ -154,10 +156,7 @@ def main():
             unit, params,
             format_figure(figures, "cells", "{:.0f}"),
             format_figure(figures, "area_um2", "{:.0f}"),
-            format_figure(figures, "setup_slow", "{:.3f}"),
-            format_figure(figures, "hold_slow", "{:.3f}"),
-            format_figure(figures, "setup_fast", "{:.3f}"),
-            format_figure(figures, "hold_fast", "{:.3f}"),
+            *(format_figure(figures, key, "{:.3f}") for key in SLACK_KEYS),
             format_figure(figures, "unrouted_nets", "{:.0f}"),
             format_figure(figures, "drc", "{}")))
         if problems:

@@ -26,20 +26,48 @@ foreach netlist $netlists {
 link_design $top
 read_sdc $sdc
 
-# Leave the reset pins untimed
-# Before placement the synchronized reset is one unbuffered net to every
-# flop, so recovery and removal are only meaningful after the reset tree is
-# built.
-set sta_recovery_removal_checks_enabled 0
+# Check the reset release
+# The rst_n port reaches only the synchronizer, whose paths the SDC makes
+# false, but the synchronized reset is launched on clk and timed into every
+# reset flop. Recovery and removal are on by default, and they are set here
+# because the figures below depend on them.
+set sta_recovery_removal_checks_enabled 1
 
-# Leave paths from the reset synchronizer untimed
-# Its output drives every flop through one unbuffered net until placement.
-# Logic that reads the synchronized reset as data would report the slew of
-# that net instead of its own delay, so the arcs of the flop are disabled.
-set reset_flops [get_cells -hierarchical -filter is_hierarchical==0 *rst_sync_n*]
-if {[llength $reset_flops] > 0} {
-  set_disable_timing $reset_flops
-  puts "timing: paths from [llength $reset_flops] reset synchronizer flops are not timed"
+# Find the worst path of a check
+# worst_slack counts recovery as setup and removal as hold, so the worst path
+# of each path group is taken and its check role decides which figure it
+# belongs to. The slack in ns and the endpoint are returned, because path
+# ends are freed by the next search.
+proc worst_check {delay asynchronous} {
+  set worst {}
+  foreach path [find_timing_paths -path_delay $delay -group_path_count 1 -sort_by_slack] {
+    set role [$path check_role]
+    if {($role in {recovery removal}) != $asynchronous} {
+      continue
+    }
+    set slack [sta::time_sta_ui [$path slack]]
+    if {$worst eq {} || $slack < [lindex $worst 0]} {
+      set worst [list $slack [get_full_name [$path pin]]]
+    }
+  }
+  return $worst
+}
+
+# Report the reset release
+# Only the slow library is read, so removal is also checked at the slow
+# corner. The fast corner, where removal is tightest, is left to make pnr.
+proc report_reset_release {stage} {
+  set found 0
+  foreach {check delay} {recovery max removal min} {
+    set worst [worst_check $delay 1]
+    if {$worst eq {}} {
+      puts "timing: no $check check $stage"
+      continue
+    }
+    incr found
+    puts [format "timing: worst %s slack %.3f ns at the slow corner %s, %s" $check [lindex $worst 0] $stage [lindex $worst 1]]
+  }
+  return $found
 }
 
 # Count cells
@@ -49,7 +77,7 @@ set flop_count [llength [all_registers -cells]]
 puts "timing: $cell_count cells, $flop_count of them registers"
 
 # Report the worst setup path of the netlists as mapped
-set worst [worst_slack -max]
+set worst [lindex [worst_check max 0] 0]
 puts [format "timing: worst setup slack %.3f ns at the slow corner, nets unbuffered" $worst]
 
 # Buffer the high-fanout nets
@@ -62,10 +90,11 @@ set_max_fanout $max_fanout [current_design]
 repair_design
 set buffer_count [expr {[llength [get_cells -hierarchical -filter is_hierarchical==0 *]] - $cell_count}]
 puts "timing: $buffer_count buffers added on nets above a fanout of $max_fanout"
-set worst [worst_slack -max]
+set worst [lindex [worst_check max 0] 0]
 puts [format "timing: worst setup slack %.3f ns at the slow corner" $worst]
 report_tns -digits 3
 report_checks -path_delay max -digits 3 -fields {fanout cap slew}
+report_reset_release "after the fanout-$max_fanout buffering"
 
 # Name the unit that holds a pin
 # The path runs through generate blocks (g_*) and the pair wrapper down to
@@ -88,8 +117,12 @@ proc unit_of {pin_name} {
 set unit_slack [dict create]
 set unit_pin [dict create]
 set paths [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
-puts "timing: [llength $paths] endpoints"
+set endpoint_count 0
 foreach path $paths {
+  if {[$path check_role] in {recovery removal}} {
+    continue
+  }
+  incr endpoint_count
   set pin [$path pin]
   set slack [$path slack]
   set unit [unit_of [get_full_name $pin]]
@@ -98,6 +131,7 @@ foreach path $paths {
     dict set unit_pin $unit $pin
   }
 }
+puts "timing: $endpoint_count endpoints"
 
 # Print the worst slack of each unit and write its path
 file delete $report_file
@@ -112,7 +146,25 @@ foreach unit [lsort [dict keys $unit_slack]] {
 }
 puts "timing: worst path of each unit written to $report_file"
 
+# Buffer the synchronized reset
+# The pass above leaves some nets of the unplaced netlist over the limit,
+# and the synchronized reset was one of them in a netlist of the AGC with
+# the synchronizer (60 pins on the flop). The resizer's pre-placement mode
+# builds those trees as well. It runs only here, so the setup figures above
+# stay comparable with earlier runs.
+set cell_count_buffered [llength [get_cells -hierarchical -filter is_hierarchical==0 *]]
+repair_design -pre_placement
+set buffer_count [expr {[llength [get_cells -hierarchical -filter is_hierarchical==0 *]] - $cell_count_buffered}]
+puts "timing: $buffer_count more buffers from the pre-placement repair"
+
+set reset_checks [report_reset_release "after the pre-placement repair"]
+report_checks -path_delay min_max -path_group asynchronous -digits 3 -fields {fanout cap slew}
+
 if {$cell_count == 0} {
   puts "timing: empty netlist"
+  exit 1
+}
+if {$reset_checks != 2} {
+  puts "timing: the reset release was not timed"
   exit 1
 }

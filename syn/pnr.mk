@@ -48,7 +48,9 @@ export PLACE_DENSITY = 0.55
 
 # Repair
 # Let the timing repair after the clock tree and after global routing add
-# hold buffers beyond its default limit (see pnr_repair.tcl).
+# hold buffers beyond its default limit, and keep the unbuffered reset out
+# of the floorplan's setup repair (see pnr_repair.tcl).
+export PRE_FLOORPLAN_TCL = $(BGT_ROOT)/syn/pnr_repair.tcl
 export PRE_CTS_TCL = $(BGT_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(BGT_ROOT)/syn/pnr_repair.tcl
 

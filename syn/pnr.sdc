@@ -9,18 +9,15 @@ set_clock_uncertainty -setup 0.4 [get_clocks clk]
 
 # Sort the ports
 # APB4 and the reset readiness come from the block ports, every other pin
-# from a neighbouring unit of the same block.
+# from a register of the same block. That includes rst_n, the output of the
+# reset synchronizer.
 set apb_pattern {^(psel|penable|pwrite|paddr|pwdata|pstrb|pprot|rst_ready_n|prdata|pready|pslverr)}
-set reset_input [get_ports rst_n]
 set unit_inputs {}
 set unit_outputs {}
 set apb_inputs {}
 set apb_outputs {}
 foreach port [all_inputs -no_clocks] {
-  set name [get_full_name $port]
-  if {$name eq "rst_n"} {
-    continue
-  } elseif {[regexp $apb_pattern $name]} {
+  if {[regexp $apb_pattern [get_full_name $port]]} {
     lappend apb_inputs $port
   } else {
     lappend unit_inputs $port
@@ -41,6 +38,10 @@ foreach port [all_outputs] {
 # arrives 4 ns after the edge and an output must leave the unit within 4 ns
 # of it. The full-design timing of make synth buffers the slicer error net
 # of several hundred pins in about that time.
+#
+# The synchronized reset (rst_n) is launched by the synchronizer flop on the
+# same clock and crosses the block like any other input, so its release is
+# checked for recovery and removal at every reset flop of the unit.
 #
 # The delays are referenced to the clock pin of a register of the unit,
 # because the neighbouring units sit on the same clock tree. Referenced to
@@ -74,17 +75,7 @@ if {[llength $apb_outputs] > 0} {
   set_output_delay -min -0.3 -clock clk $apb_outputs
 }
 
-# Reset
-# rst_n reaches only asynchronous reset pins inside the block, after the
-# reset synchronizer, so its paths are false. Its delays are set all the
-# same to leave no port unconstrained.
-set_input_delay -max [expr {0.25 * $clk_period}] -clock clk $reset_input
-set_input_delay -min 0.3 -clock clk $reset_input
-set_false_path -from $reset_input
-
 # Port loads
-# Data inputs are driven by a two-times buffer, and each output drives
-# 20 fF. The reset is left undriven, because it is one net of thousands of
-# pins that is buffered only after placement.
+# Inputs are driven by a two-times buffer, and each output drives 20 fF.
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $unit_inputs $apb_inputs]
 set_load 0.02 [all_outputs]

@@ -32,6 +32,29 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Report the worst recovery and removal slack of each corner
+# worst_slack folds these checks into setup and hold, so they are taken from
+# the asynchronous path group. An unknown group falls back to every path, so
+# the check role of the path found is compared as well.
+if {!$::sta_recovery_removal_checks_enabled} {
+  puts $signoff "error recovery_removal_disabled"
+  puts "pnr_signoff: recovery and removal checks are disabled"
+}
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -path_group asynchronous -path_delay $delay \
+      -scenes [sta::find_scene $corner] -group_path_count 1 -sort_by_slack]
+    set path [lindex $paths 0]
+    if {$path eq "" || [$path check_role] ne $check} {
+      puts $signoff "error ${check}_$corner"
+      puts "pnr_signoff: no $check check at corner $corner"
+      continue
+    }
+    puts $signoff [format "%s_%s %.3f" $check $corner [expr {[$path slack] * 1e9}]]
+    puts "pnr_signoff: worst $check at corner $corner on [get_full_name [$path pin]]"
+  }
+}
+
 # Count signal nets left without wires
 set unrouted 0
 foreach net [$block getNets] {
