@@ -56,7 +56,8 @@ set_output_delay -min $output_min -clock clk $apb_outputs
 # Reset
 # rst_n reaches only the asynchronous pins of the reset synchronizer, so its
 # paths are false. The delays are set all the same to leave no port
-# unconstrained.
+# unconstrained. The synchronized reset is launched by a flop on clk, so its
+# release is timed for recovery and removal like any register output.
 set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $reset_input
 set_input_delay -min $input_min -clock clk $reset_input
 set_false_path -from $reset_input
