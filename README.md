@@ -21,8 +21,10 @@ sampling phase (see [Known issues](#known-issues)).
 
 The block is not released. A release needs the start-up at 100 m, every unit
 through `make pnr` and a gate-level replay of a top-level test. The netlist
-leaves reset from X with every output known (`make gate_reset`), and five of
-the ten units pass `make pnr`, but none of the three holds yet. A pair that
+leaves reset from X with every output known (`make gate_reset`), and three
+of the ten units pass `make pnr` with the reset timed (two more passed with
+the reset untimed and are being laid out again), but none of the three
+holds yet. A pair that
 settles on the opposite sign in the start-up study (see the known issues) is
 also a form of data corruption that no test of the block has excluded.
 
@@ -211,6 +213,28 @@ blocks again from the same RTL and gave the same figures: 2,122,252 cells,
 the cancellers and the DFE was restructured after it, with the same outputs
 (see the layout below), and `make synth` has not been run on that RTL.
 
+The timing of `make synth` also checks the release of the synchronized
+reset. The block's `rst_n` port reaches only the asynchronous pins of the
+synchronizer, so it stays a false path in `syn/constraint.sdc`, but the
+synchronizer flop's output is timed into every reset flop, with recovery
+and removal checks on and the flop's arcs no longer disabled. The setup
+figures leave these checks out. The fanout-16 buffering leaves some nets of
+the unplaced netlist whole, so after the unit table `syn/bgt_timing.tcl`
+runs the resizer's pre-placement repair and reports the worst recovery and
+removal slack again. The script reads only the slow library, so every
+figure it gives, removal included, is at the slow corner, and removal at
+the fast corner is checked by `make pnr` alone. `make synth` has not been
+run with this script, and the figures in this section were taken with the
+reset untimed. The script was run on a netlist of `bgt_agc` behind the
+synchronizer, mapped by the flow of `syn/config.mk` and constrained with the
+clock, the uncertainty and the reset false path of `syn/constraint.sdc`. The
+wrapper and its SDC were kept outside the repository.
+
+| Step | Recovery slack (ns) | Removal slack (ns) | Reset net |
+|---|---|---|---|
+| after the fanout-16 buffering | +13.484 | +2.061 | 60 pins on the synchronizer flop |
+| after the pre-placement repair | +14.698 | +0.726 | the flop, a four-times buffer and eight-times buffers of fanout 8 |
+
 | Unit (pair 0 for the per-pair units) | Worst setup slack (ns) | Endpoint |
 |---|---|---|
 | `u_timing` | +0.250 | `tr_reg_freq[28]` |
@@ -248,13 +272,13 @@ ihp-sg13g2 to a routed layout, every unit from the same configuration
 cells, far more than the 40,000 cells that one flow run is meant to take, so
 it is laid out unit by unit, and the large units at reduced sizes. A unit
 passes when every net is routed, the detailed router reports no violation,
-and no setup or hold slack is negative at the slow (1.08 V, 125 C) or the
-fast (1.32 V, -40 C) corner with the 16 ns clock.
+and no setup, hold, recovery or removal slack is negative at the slow
+(1.08 V, 125 C) or the fast (1.32 V, -40 C) corner with the 16 ns clock.
 `syn/bgt_pnr_report.py` reads these figures from the reports of every unit.
 A missing report, figure or corner counts as a failure, and so do a slack
-that rounds to -0.000, a check with no timed path, slacks that were not
-timed on extracted parasitics, and a clock other than 16 ns in the final
-constraints.
+that rounds to -0.000, a check with no timed path, a line of the sign-off
+report that does not parse, slacks that were not timed on extracted
+parasitics, and a clock other than 16 ns in the final constraints.
 
 | Unit | Size laid out | Full size | Why the size represents the unit |
 |---|---|---|---|
@@ -270,10 +294,27 @@ source register over a net across the block into the receiving unit. The
 SDC charges a quarter of the cycle to that net at each end, and it
 references those delays to the clock pin of a register in the unit, so the
 clock tree of a unit is not seen as a hold violation at every input. The APB
-ports are timed as at the block boundary, and `rst_n` is a false path. The
-flow may add hold buffers beyond its default limit of 20 percent of the
-instances (`syn/pnr_repair.tcl`), because most stages of the deskew and TX
-history delay lines is a register-to-register path that needs one.
+ports are timed as at the block boundary. The flow may add hold buffers
+beyond its default limit of 20 percent of the instances
+(`syn/pnr_repair.tcl`), because most stages of the deskew and TX history
+delay lines are register-to-register paths that need one.
+
+The `rst_n` input of a unit is the synchronized reset. Its release is
+launched by the synchronizer flop of the block (`bgt_reset_sync`) on `clk`,
+so the SDC times it like the other unit inputs, and every reset flop has a
+recovery and a removal check against it. OpenSTA makes these checks by
+default (`sta_recovery_removal_checks_enabled` is 1) and counts them in its
+worst setup and hold slack, so the setup and hold columns below include
+them. `syn/pnr_signoff.tcl` also writes the worst path of the asynchronous
+path group of each corner as separate recovery and removal figures, and it
+writes an error line instead if the checks are off or the path found is not
+of that check. Before placement the reset is one unbuffered net to every
+reset pin. When the floorplan step of `bgt_apb_regs` was run with the
+checks on, that net missed recovery by up to 15.3 ns, and the setup repair
+found 2,095 violating endpoints, all of them reset pins that it cannot mend,
+so `syn/pnr_repair.tcl` turns the
+two checks off in that step. Global placement buffers the net in its own
+`repair_design`, and every stage from there on times the checks.
 
 You choose the units and a unit's size with make variables, for example:
 
@@ -285,29 +326,29 @@ make pnr PNR_UNITS=bgt_next_canceller PNR_PARAMS_bgt_next_canceller="TAPS 12"
 Each unit runs in a clean folder under `PNR_WORK` (`build/pnr` by default),
 `PNR_JOBS` units at a time on `PNR_CORES` cores each (2 and 2 by default).
 
-The figures below come from `make pnr` on 2 cores per unit of a shared
-machine, read by `syn/bgt_pnr_report.py`. Slacks are in ns at 16 ns, cells
-and area count every cell of the routed layout except fill and decap cells,
-and the run time is the wall time of the unit's flow. `bgt_agc` and
-`bgt_deskew` were laid out from an earlier revision, and their RTL and the
-flow settings have not changed since. The other units were laid out from the
-current revision.
+The figures below come from `make pnr` on 2 cores per unit of a machine
+shared with other runs, read by `syn/bgt_pnr_report.py`, from the current
+revision with the reset timed. `bgt_tx_history`, `bgt_deskew` and `bgt_agc`
+ran in one `make pnr` with `PNR_JOBS=2`, and `bgt_apb_regs` and `bgt_timing`
+each in its own `make pnr` next to it. Slacks are in ns at 16 ns, cells and
+area count every cell of the routed layout except fill and decap cells, and
+the run time is the sum of the wall times of the unit's flow steps.
 
-| Unit | Size | Cells | Area (um2) | Setup slow | Hold slow | Setup fast | Hold fast | Unrouted nets | Router DRC | Run time | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `bgt_deskew` | full | 691 | 15,742 | 2.555 | 0.443 | 3.162 | 0.186 | 0 | 0 | 26 min | pass |
-| `bgt_agc` | full | 2,011 | 23,050 | 2.481 | 0.478 | 3.160 | 0.195 | 0 | 0 | 62 min | pass |
-| `bgt_tx_history` | full | 2,116 | 43,413 | 2.354 | 0.452 | 3.082 | 0.181 | 0 | 0 | 6 min | pass |
-| `bgt_timing` | full | 10,584 | 113,841 | 2.333 | 0.473 | 3.210 | 0.209 | 0 | 0 | 121 min | pass |
-| `bgt_apb_regs` | full | 13,206 | 233,040 | 2.182 | 0.471 | 3.072 | 0.194 | 0 | 0 | 150 min | pass |
-| `bgt_echo_canceller` | `TAPS 20` | - | - | - | - | - | - | - | - | - | not finished |
-| `bgt_next_canceller` | `TAPS 8` | - | - | - | - | - | - | - | - | - | not finished |
-| `bgt_ffe` | `TAPS 3 CURSOR 1` | - | - | - | - | - | - | - | - | - | not finished |
-| `bgt_seq_average` | one average | - | - | - | - | - | - | - | - | - | not finished |
-| `bgt_dfe_slicer` | `TAPS 5` | - | - | - | - | - | - | - | - | - | not finished |
+| Unit | Size | Cells | Area (um2) | Setup slow | Hold slow | Recovery slow | Removal slow | Setup fast | Hold fast | Recovery fast | Removal fast | Unrouted nets | Router DRC | Run time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bgt_deskew` | full | 678 | 15,520 | 2.558 | 0.434 | 9.555 | 0.795 | 3.162 | 0.181 | 10.824 | 0.486 | 0 | 0 | 18 min | pass |
+| `bgt_agc` | full | 2,010 | 23,025 | 2.201 | 0.477 | 10.054 | 0.768 | 3.165 | 0.195 | 11.005 | 0.479 | 0 | 0 | 49 min | pass |
+| `bgt_tx_history` | full | 2,124 | 43,491 | 2.397 | 0.455 | 8.461 | 0.928 | 3.098 | 0.187 | 10.379 | 0.534 | 0 | 0 | 22 min | pass |
+| `bgt_timing` | full | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished (placement) |
+| `bgt_apb_regs` | full | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished (global routing) |
+| `bgt_echo_canceller` | `TAPS 20` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
+| `bgt_next_canceller` | `TAPS 8` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
+| `bgt_ffe` | `TAPS 3 CURSOR 1` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
+| `bgt_seq_average` | one average | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
+| `bgt_dfe_slicer` | `TAPS 5` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 
-The detailed router of `bgt_timing` reported 10,153 violations after its
-first pass and 5,950, 5,881, 406, 2 and 0 after the next five. The count of
+In its earlier run, with the reset untimed, the detailed router of
+`bgt_timing` reported 10,153 violations after its first pass and 5,950, 5,881, 406, 2 and 0 after the next five. The count of
 the first pass grows with the wire length of the unit (about 28 per
 millimetre, against 23 in `bgt_agc`), global routing left no overflow with
 at most 27 percent of any layer in use, and the router cleared them with
@@ -315,7 +356,8 @@ its default settings.
 
 The runs that did not finish are listed below with the stage they reached
 and their figures after global routing, which are estimates and not
-sign-off figures. Every worst setup path in the table is at the slow
+sign-off figures. They were made with `rst_n` as a false path, so they
+contain no recovery or removal check. Every worst setup path in the table is at the slow
 corner, and every hold slack is +0.20 ns or more. The cancellers and the DFE
 were laid out twice. The second runs reached the same figures after global
 routing as the first for the cancellers, and the DFE's second run has the
@@ -392,7 +434,7 @@ routing on its combinational read path.
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
-| `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc`, `bgt_tx_history`, `bgt_timing` and `bgt_apb_regs` pass. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
+| `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc` and `bgt_tx_history` pass with the reset timed. `bgt_timing` and `bgt_apb_regs` passed with the reset untimed, and their runs with it timed have not finished. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
 | `bgt_ffe` at 3 taps misses setup by 0.08 ns after global routing in two runs, from the slicer error input (`dfe_ffe_error[19]`) to the tap bank (`u_tap_bank.bank_lms_stored[54]`) | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block. The gain-trim update, which failed in `make synth`, is not among the failing paths. A register on the error inside the FFE would add a cycle to the stated LMS error delay, so it has not been made. Rewrites of the tap product (radix-4 Booth digits, radix-8 digit tables, regressor multiples registered a cycle ahead) and of the update's final adders (carry-select halves) were each synthesized with the unit's flow and left less slack before placement than the present form, and in the present netlist ABC has rebuilt the update's prefix adder on this path into a carry chain along most of the coefficient width. The margin has therefore not been found in the RTL |
 | `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
