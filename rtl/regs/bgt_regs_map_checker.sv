@@ -46,7 +46,7 @@ module bgt_regs_map_checker
   } rw_entry_t;
 
   localparam int WORD_LSB = 2;
-  localparam int FIXED_WORDS = 29;
+  localparam int FIXED_WORDS = 30;
   localparam int RW_WORDS = FIXED_WORDS + 2 * SCHED_STEPS;
   localparam int FFE_INIT_MAX = 524255;
   localparam int GAIN_INIT_MAX = 1048567;
@@ -59,6 +59,7 @@ module bgt_regs_map_checker
   localparam addr_t ADDR_SHAPER = 'h010;
   localparam addr_t ADDR_DESKEW = 'h014;
   localparam addr_t ADDR_CANCEL_SHIFT = 'h018;
+  localparam addr_t ADDR_FFE_PRE_INIT = 'h01C;
   localparam addr_t ADDR_FFE_MAIN_INIT = 'h034;
   localparam addr_t ADDR_GAIN_INIT = 'h038;
   localparam addr_t ADDR_RETRAIN = 'h03C;
@@ -99,6 +100,7 @@ module bgt_regs_map_checker
       '{ADDR_SHAPER, 32'h0000_2060, 32'h0000_7F7F},
       '{ADDR_DESKEW, 32'h0000_0000, 32'h0000_FFFF},
       '{ADDR_CANCEL_SHIFT, 32'h0000_0000, 32'h0000_FFFF},
+      '{ADDR_FFE_PRE_INIT, 32'h0005_0000, 32'h000F_FFFF},
       '{ADDR_FFE_MAIN_INIT, 32'h0004_0000, 32'h000F_FFFF},
       '{ADDR_GAIN_INIT, 32'h0003_0000, 32'h000F_FFFF},
       '{ADDR_ADAPT_CTRL, 32'h0000_0000, 32'h8000_077F},
@@ -189,7 +191,7 @@ module bgt_regs_map_checker
           if (int'(value[4*pair+:4]) > DESKEW_MAX) value[4*pair+:4] = 4'(DESKEW_MAX);
         end
       end
-      ADDR_FFE_MAIN_INIT: begin
+      ADDR_FFE_MAIN_INIT, ADDR_FFE_PRE_INIT: begin
         signed_init = int'($signed(data[19:0]));
         if (signed_init > FFE_INIT_MAX) signed_init = FFE_INIT_MAX;
         if (signed_init < -FFE_INIT_MAX) signed_init = -FFE_INIT_MAX;
@@ -312,6 +314,7 @@ module bgt_regs_map_checker
   word_t deskew_held;
   word_t cancel_shift_held;
   word_t ffe_main_init_held;
+  word_t ffe_pre_init_held;
   word_t gain_init_held;
   word_t adapt_ctrl_held;
   word_t adapt_step_held;
@@ -345,6 +348,7 @@ module bgt_regs_map_checker
     deskew_held = held(ADDR_DESKEW);
     cancel_shift_held = held(ADDR_CANCEL_SHIFT);
     ffe_main_init_held = held(ADDR_FFE_MAIN_INIT);
+    ffe_pre_init_held = held(ADDR_FFE_PRE_INIT);
     gain_init_held = held(ADDR_GAIN_INIT);
     adapt_ctrl_held = held(ADDR_ADAPT_CTRL);
     adapt_step_held = held(ADDR_ADAPT_STEP);
@@ -449,6 +453,7 @@ module bgt_regs_map_checker
   a_coef_init :
   assert property (edge_seen |->
                    (reg_pair_coef_init.ffe_main == ffe_main_init_held[19:0]) &&
+                   (reg_pair_coef_init.ffe_pre == ffe_pre_init_held[19:0]) &&
                    (reg_pair_coef_init.gain == gain_init_held[19:0]));
 
   a_software_control :
