@@ -39,6 +39,7 @@
 #define BGT_MSE_OFFSET(p)            (0x0C0u + 4u * (unsigned)(p))
 #define BGT_SIGNAL_OFFSET(p)         (0x0D0u + 4u * (unsigned)(p))
 #define BGT_RESIDUAL_OFFSET(p)       (0x0E0u + 4u * (unsigned)(p))
+#define BGT_POLARITY_OFFSET(p)       (0x0F0u + 4u * (unsigned)(p))
 #define BGT_TIMING_GAIN_OFFSET       0x100u
 #define BGT_TIMING_TARGET_OFFSET     0x104u
 #define BGT_TIMING_SCALE_OFFSET      0x108u
@@ -90,6 +91,7 @@
 #define BGT_MSE_RESET               0x7FFFFFFFu
 #define BGT_SIGNAL_RESET            0x00000000u
 #define BGT_RESIDUAL_RESET          0x00000000u
+#define BGT_POLARITY_RESET          0x00000000u
 #define BGT_TIMING_GAIN_RESET       0x00059CA4u
 #define BGT_TIMING_TARGET_RESET     0x00000000u
 #define BGT_TIMING_SCALE_RESET      0x00001010u
@@ -324,6 +326,10 @@
 #define BGT_SIGNAL_MASK    0x7FFFFFFFu
 #define BGT_RESIDUAL_MASK  0x7FFFFFFFu
 #define BGT_THRESHOLD_MASK 0x7FFFFFFFu
+
+/* POLARITY, A_pol sign-extended from 21 bits, ADC LSB times level with 8 fraction bits */
+#define BGT_POLARITY_MASK 0xFFFFFFFFu
+#define BGT_POLARITY_FRAC 8u
 
 /* TIMING_GAIN, shifts of the loop gains */
 #define BGT_TIMING_GAIN_KP_ACQUIRE_SHIFT 0u

@@ -201,10 +201,21 @@ package bgt_pkg;
 
   typedef logic [AVERAGE_W-1:0] average_t;
 
+  // Polarity average: the decision times the samples at the main tap and tap P-1, in ADC LSB
+  // times level with 8 fraction bits
+  localparam int POLARITY_SUM_W = ADC_W + 1;
+  localparam int POLARITY_PRODUCT_W = POLARITY_SUM_W + CODE_W - 1;
+  localparam int POLARITY_FRAC = 8;
+  localparam int POLARITY_SHIFT = 8;
+  localparam int POLARITY_W = POLARITY_PRODUCT_W + POLARITY_FRAC;
+
+  typedef logic signed [POLARITY_W-1:0] polarity_t;
+
   typedef struct packed {
-    average_t mse;
-    average_t signal;
-    average_t residual;
+    average_t  mse;
+    average_t  signal;
+    average_t  residual;
+    polarity_t polarity;
   } pair_average_t;
 
   // Per-symbol-set thresholds, index 0 PAM5 and 1 training

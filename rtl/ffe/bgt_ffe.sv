@@ -15,6 +15,7 @@ module bgt_ffe
     output logic          [      LANES-1:0] ffe_reg_sat,
     output ffe_tap_t                        ffe_tr_precursor_tap,
     output ffe_tap_t                        ffe_tr_postcursor_tap,
+    output adc_sample_t   [        LANES:0] ffe_seq_regressor,
     input  logic                            reg_ffe_adapt_enable,
     input  step_t                           reg_ffe_adapt_step,
     input  logic                            reg_gain_adapt_enable,
@@ -338,6 +339,16 @@ module bgt_ffe
         end
       end
     end
+  end
+
+  // Pass the samples of the main tap and tap P-1 to the sequencer
+  // They are the regressors of this cycle's updates, x[2n + l] of the main tap for each lane and
+  // x[2n + 2] of tap P-1 for the odd lane, so they come straight from the window flops.
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      ffe_seq_regressor[l] = adc_lms_regressor_s1[l][CURSOR];
+    end
+    ffe_seq_regressor[LANES] = adc_lms_regressor_s1[LANES-1][CURSOR-1];
   end
 
 endmodule

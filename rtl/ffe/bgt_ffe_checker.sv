@@ -26,6 +26,7 @@ module bgt_ffe_checker
     input logic          [      LANES-1:0]                                  ffe_reg_sat,
     input ffe_tap_t                                                         ffe_tr_precursor_tap,
     input ffe_tap_t                                                         ffe_tr_postcursor_tap,
+    input adc_sample_t   [        LANES:0]                                  ffe_seq_regressor,
     input logic          [COEF_DATA_W-1:0]                                  ffe_reg_coef_rdata,
     input logic                                                             reg_ffe_adapt_enable,
     input step_t                                                            reg_ffe_adapt_step,
@@ -544,6 +545,13 @@ module bgt_ffe_checker
       bank_ffe_tap_stored[CURSOR+1]
   )) >>> FFE_DROP));
 
+  // Pass x[2n] and x[2n + 1] of the main tap and x[2n + 2] of tap P-1 to the sequencer
+  a_regressor_export :
+  assert property (disable iff (!rst_n) edge_seen |->
+                   longint'(ffe_seq_regressor[0]) == regressor_expected[0][CURSOR] &&
+                   longint'(ffe_seq_regressor[1]) == regressor_expected[1][CURSOR] &&
+                   longint'(ffe_seq_regressor[LANES]) == regressor_expected[LANES-1][CURSOR-1]);
+
   a_reset_state :
   assert property (!rst_n |=> ffe_dfe_out == '0 && ffe_reg_sat == '0 && ffe_reg_clamp == '0 &&
                    ffe_reg_coef_rdata == '0 && tap_value[CURSOR] == longint'(FFE_MAIN_RESET) &&
@@ -572,6 +580,7 @@ bind bgt_ffe bgt_ffe_checker #(
     .ffe_reg_sat          (ffe_reg_sat),
     .ffe_tr_precursor_tap (ffe_tr_precursor_tap),
     .ffe_tr_postcursor_tap(ffe_tr_postcursor_tap),
+    .ffe_seq_regressor    (ffe_seq_regressor),
     .ffe_reg_coef_rdata   (ffe_reg_coef_rdata),
     .reg_ffe_adapt_enable (reg_ffe_adapt_enable),
     .reg_ffe_adapt_step   (reg_ffe_adapt_step),

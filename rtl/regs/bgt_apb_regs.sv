@@ -97,8 +97,8 @@ module bgt_apb_regs
 
   always_comb begin
     case (reg_select)
-      SEL_ID, SEL_STATUS, SEL_COEF_RDATA, SEL_MSE, SEL_SIGNAL, SEL_RESIDUAL, SEL_TIMING_PHASE,
-          SEL_TIMING_FREQ:
+      SEL_ID, SEL_STATUS, SEL_COEF_RDATA, SEL_MSE, SEL_SIGNAL, SEL_RESIDUAL, SEL_POLARITY,
+          SEL_TIMING_PHASE, SEL_TIMING_FREQ:
       addr_read_only = 1'b1;
       default: addr_read_only = 1'b0;
     endcase
@@ -226,6 +226,7 @@ module bgt_apb_regs
       SEL_MSE:          local_rdata[AVERAGE_W-1:0] = seq_reg_average[average_pair].mse;
       SEL_SIGNAL:       local_rdata[AVERAGE_W-1:0] = seq_reg_average[average_pair].signal;
       SEL_RESIDUAL:     local_rdata[AVERAGE_W-1:0] = seq_reg_average[average_pair].residual;
+      SEL_POLARITY:     local_rdata = APB_DATA_W'(seq_reg_average[average_pair].polarity);
       SEL_TIMING_PHASE: local_rdata[TIMING_PHASE_W-1:0] = tr_reg_phase;
       SEL_TIMING_FREQ:  local_rdata = tr_reg_freq;
       SEL_COEF_ADDR: begin

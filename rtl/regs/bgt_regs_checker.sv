@@ -74,6 +74,7 @@ module bgt_regs_checker
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_OVERLOAD = APB_ADDR_W'('h0B0);
   localparam logic [APB_ADDR_W-1:0] ADDR_MSE = APB_ADDR_W'('h0C0);
   localparam logic [APB_ADDR_W-1:0] ADDR_RESIDUAL = APB_ADDR_W'('h0E0);
+  localparam logic [APB_ADDR_W-1:0] ADDR_POLARITY = APB_ADDR_W'('h0F0);
   localparam logic [APB_ADDR_W-1:0] ADDR_TIMING_GAIN = APB_ADDR_W'('h100);
   localparam logic [APB_ADDR_W-1:0] ADDR_TIMING_TARGET = APB_ADDR_W'('h104);
   localparam logic [APB_ADDR_W-1:0] ADDR_TIMING_SCALE = APB_ADDR_W'('h108);
@@ -236,7 +237,7 @@ module bgt_regs_checker
   assign in_overload = (word_addr >= ADDR_CNT_OVERLOAD) &&
       (word_addr < ADDR_CNT_OVERLOAD + APB_ADDR_W'(PAIR_STRIDE * NUM_PAIRS));
   assign in_averages = (word_addr >= ADDR_MSE) &&
-      (word_addr < ADDR_RESIDUAL + APB_ADDR_W'(PAIR_STRIDE * NUM_PAIRS));
+      (word_addr < ADDR_POLARITY + APB_ADDR_W'(PAIR_STRIDE * NUM_PAIRS));
 
   always_comb begin
     case (word_addr)

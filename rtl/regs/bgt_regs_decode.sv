@@ -100,6 +100,8 @@ module bgt_regs_decode
           dec_regs_decode.select = SEL_SIGNAL;
         end else if (word_group == ADDR_RESIDUAL[APB_ADDR_W-1:GROUP_LSB]) begin
           dec_regs_decode.select = SEL_RESIDUAL;
+        end else if (word_group == ADDR_POLARITY[APB_ADDR_W-1:GROUP_LSB]) begin
+          dec_regs_decode.select = SEL_POLARITY;
         end
 
         // Match the schedule table, two words per step

@@ -76,6 +76,7 @@ module bgt_regs_map_checker
   localparam addr_t ADDR_MSE = 'h0C0;
   localparam addr_t ADDR_SIGNAL = 'h0D0;
   localparam addr_t ADDR_RESIDUAL = 'h0E0;
+  localparam addr_t ADDR_POLARITY = 'h0F0;
   localparam addr_t ADDR_AGC_CTRL = 'h120;
   localparam addr_t ADDR_AGC_BAND = 'h124;
   localparam addr_t ADDR_SCHED_START = 'h140;
@@ -208,6 +209,7 @@ module bgt_regs_map_checker
   logic        edge_seen;
   word_t       status_expected;
   logic  [1:0] average_pair;
+  word_t       polarity_word;
   logic        apb_complete;
   addr_t       word_addr;
   logic        write_done;
@@ -297,7 +299,8 @@ module bgt_regs_map_checker
     status_expected[29:24] = agc_reg_gain;
   end
 
-  assign average_pair = paddr[3:2];
+  assign average_pair  = paddr[3:2];
+  assign polarity_word = APB_DATA_W'($signed(seq_reg_average[average_pair].polarity));
 
   // Look up a word of the model by offset
   function automatic word_t held(addr_t addr);
@@ -403,6 +406,10 @@ module bgt_regs_map_checker
                               (word_addr[11:4] == ADDR_SIGNAL[11:4]) ?
                               {1'b0, seq_reg_average[average_pair].signal} :
                               {1'b0, seq_reg_average[average_pair].residual}));
+
+  a_polarity_read :
+  assert property (edge_seen && read_done && (word_addr[11:4] == ADDR_POLARITY[11:4]) |->
+                   prdata == polarity_word);
 
   a_timing_read :
   assert property (edge_seen && read_done && (word_addr == ADDR_TIMING_PHASE) |->

@@ -50,6 +50,7 @@ package bgt_regs_pkg;
   localparam reg_addr_t ADDR_MSE = 12'h0C0;
   localparam reg_addr_t ADDR_SIGNAL = 12'h0D0;
   localparam reg_addr_t ADDR_RESIDUAL = 12'h0E0;
+  localparam reg_addr_t ADDR_POLARITY = 12'h0F0;
   localparam reg_addr_t ADDR_TIMING_GAIN = 12'h100;
   localparam reg_addr_t ADDR_TIMING_TARGET = 12'h104;
   localparam reg_addr_t ADDR_TIMING_SCALE = 12'h108;
@@ -267,6 +268,7 @@ package bgt_regs_pkg;
     SEL_MSE,
     SEL_SIGNAL,
     SEL_RESIDUAL,
+    SEL_POLARITY,
     SEL_TIMING_GAIN,
     SEL_TIMING_TARGET,
     SEL_TIMING_SCALE,

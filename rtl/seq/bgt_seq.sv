@@ -11,6 +11,7 @@ module bgt_seq
     input  slicer_error_t [  NUM_PAIRS-1:0][LANES-1:0] pair_seq_error,
     input  soft_symbol_t  [  NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual,
     input  pam_code_t     [  NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision,
+    input  adc_sample_t   [  NUM_PAIRS-1:0][  LANES:0] pair_seq_regressor,
     input  adc_sample_t   [  NUM_PAIRS-1:0][LANES-1:0] adc_seq_sample,
     input  seq_config_t                                reg_seq_config,
     input  sched_step_t   [SCHED_STEPS-1:0]            reg_seq_sched,
@@ -205,7 +206,7 @@ module bgt_seq
       .ovl_seq_overloaded (ovl_seq_overloaded)
   );
 
-  // Average the error, signal and residual of each pair
+  // Average the error, signal, residual and polarity of each pair
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_average
     assign average_enable[pair] = (phs_seq_phase != PHASE_IDLE) && !ovl_seq_active[pair];
 
@@ -249,6 +250,16 @@ module bgt_seq
         .seq_avg_enable (average_enable[pair]),
         .seq_avg_clear  (average_restart),
         .avg_seq_value  (seq_reg_average[pair].residual)
+    );
+
+    bgt_seq_polarity u_polarity (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .pair_pol_sample  (pair_seq_regressor[pair]),
+        .pair_pol_decision(pair_seq_decision[pair]),
+        .seq_pol_enable   (average_enable[pair]),
+        .seq_pol_clear    (average_restart),
+        .pol_seq_value    (seq_reg_average[pair].polarity)
     );
   end
 

@@ -11,6 +11,7 @@ module bgt_seq_checker
     input slicer_error_t [                       NUM_PAIRS-1:0][LANES-1:0] pair_seq_error,
     input soft_symbol_t  [                       NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual,
     input pam_code_t     [                       NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision,
+    input adc_sample_t   [                       NUM_PAIRS-1:0][  LANES:0] pair_seq_regressor,
     input adc_sample_t   [                       NUM_PAIRS-1:0][LANES-1:0] adc_seq_sample,
     input seq_config_t                                                     reg_seq_config,
     input logic                                                            reg_seq_retrain,
@@ -61,6 +62,7 @@ module bgt_seq_checker
   localparam hold_time_t RUN_MAX = '1;
   localparam adc_sample_t RAIL_LOW = adc_sample_t'(1 << (ADC_W - 1));
   localparam adc_sample_t RAIL_HIGH = ~RAIL_LOW;
+  localparam longint POLARITY_BOUND = longint'(CODE_MAX) * (longint'(1) << ADC_W) << POLARITY_FRAC;
 
   typedef int unsigned count_t;
 
@@ -73,6 +75,9 @@ module bgt_seq_checker
   logic [NUM_PAIRS-1:0][KINDS-1:0] average_in_range;
   logic [NUM_PAIRS-1:0][KINDS-1:0][AVERAGE_W-1:0] average_held;
   logic [NUM_PAIRS-1:0] average_enable;
+  longint polarity_held[NUM_PAIRS];
+  logic [NUM_PAIRS-1:0][POLARITY_W-1:0] polarity_expected;
+  logic [NUM_PAIRS-1:0] polarity_in_range;
   phase_e phase_previous;
   logic phase_change;
   logic idle_entry;
@@ -202,6 +207,24 @@ module bgt_seq_checker
         average_expected[p][k] = AVERAGE_W'(value);
       end
       average_enable[p] = (phs_seq_phase != PHASE_IDLE) && !seq_reg_status.holdoff[p];
+    end
+  end
+
+  // Form the polarity averages of the next cycle from a[m] times x[m] + x[m + 1]
+  always_comb begin
+    longint weighted;
+    longint value;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      polarity_held[p] = longint'($signed(seq_reg_average[p].polarity));
+      value = polarity_held[p];
+      polarity_in_range[p] = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        weighted = longint'(pair_seq_decision[p][l])
+            * (longint'(pair_seq_regressor[p][l]) + longint'(pair_seq_regressor[p][l+1]));
+        value = average_step(value, weighted * 256, POLARITY_SHIFT);
+        polarity_in_range[p] &= (value >= -POLARITY_BOUND) && (value <= POLARITY_BOUND);
+      end
+      polarity_expected[p] = POLARITY_W'(value);
     end
   end
 
@@ -392,7 +415,24 @@ module bgt_seq_checker
 
     a_average_clear :
     assert property (average_restart_expected |=> seq_reg_average[p].mse == AVERAGE_MAX
-        && seq_reg_average[p].signal == '0 && seq_reg_average[p].residual == '0);
+        && seq_reg_average[p].signal == '0 && seq_reg_average[p].residual == '0
+        && seq_reg_average[p].polarity == '0);
+
+    // Keep the polarity average within the range of the scaled product, and update and hold it
+    // as the squared averages
+    a_polarity_in_range :
+    assert property (average_enable[p] |-> polarity_in_range[p]);
+
+    a_polarity_update :
+    assert property (average_enable[p] && !average_restart_expected |=>
+        seq_reg_average[p].polarity == $past(
+        polarity_expected[p]
+    ));
+
+    a_polarity_hold :
+    assert property (!average_enable[p] && !average_restart_expected |=> $stable(
+        seq_reg_average[p].polarity
+    ));
 
     // Never wrap the run counters
     a_fail_run_saturates :
@@ -602,6 +642,7 @@ bind bgt_seq bgt_seq_checker u_seq_checker (
     .pair_seq_error         (pair_seq_error),
     .pair_seq_residual      (pair_seq_residual),
     .pair_seq_decision      (pair_seq_decision),
+    .pair_seq_regressor     (pair_seq_regressor),
     .adc_seq_sample         (adc_seq_sample),
     .reg_seq_config         (reg_seq_config),
     .reg_seq_retrain        (reg_seq_retrain),

@@ -82,6 +82,7 @@ module bgt_top
   slicer_error_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_error;
   soft_symbol_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual;
   pam_code_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision;
+  adc_sample_t [NUM_PAIRS-1:0][LANES:0] pair_seq_regressor;
   dfe_tap_t [NUM_PAIRS-1:0] pair_tr_first_tap;
   ffe_tap_t [NUM_PAIRS-1:0] pair_tr_precursor_tap;
   ffe_tap_t [NUM_PAIRS-1:0] pair_tr_postcursor_tap;
@@ -179,6 +180,7 @@ module bgt_top
       .pair_seq_error         (pair_seq_error),
       .pair_seq_residual      (pair_seq_residual),
       .pair_seq_decision      (pair_seq_decision),
+      .pair_seq_regressor     (pair_seq_regressor),
       .adc_seq_sample         (adc_dsp_sample),
       .reg_seq_config         (reg_seq_config),
       .reg_seq_sched          (reg_seq_sched),
@@ -279,6 +281,7 @@ module bgt_top
         .pair_seq_error        (pair_seq_error[pair]),
         .pair_seq_residual     (pair_seq_residual[pair]),
         .pair_seq_decision     (pair_seq_decision[pair]),
+        .pair_seq_regressor    (pair_seq_regressor[pair]),
         .pair_tr_first_tap     (pair_tr_first_tap[pair]),
         .pair_tr_precursor_tap (pair_tr_precursor_tap[pair]),
         .pair_tr_postcursor_tap(pair_tr_postcursor_tap[pair]),
