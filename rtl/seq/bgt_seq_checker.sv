@@ -95,6 +95,8 @@ module bgt_seq_checker
   logic [NUM_PAIRS-1:0] failing_expected;
   logic [NUM_PAIRS-1:0] far_end_expected;
   logic all_good_expected;
+  logic counted_holdoff;
+  logic good_pause_expected;
   logic all_far_end_expected;
   count_t good_count;
   count_t far_end_count;
@@ -265,9 +267,10 @@ module bgt_seq_checker
       overloaded_expected[p] =
           run_fires(seq_reg_status.holdoff[p], 1'b0, active_count[p], reg_seq_config.overload_fail);
       good_expected[p] = (seq_reg_average[p].signal >= threshold.signal)
-          && (seq_reg_average[p].mse < threshold.mse_ok) && !seq_reg_status.holdoff[p];
+          && (seq_reg_average[p].mse < threshold.mse_ok) && (polarity_held[p] > 0);
       failing_expected[p] = (seq_reg_average[p].mse > threshold.mse_fail)
-          || (seq_reg_average[p].signal < threshold.signal) || overloaded_expected[p];
+          || (seq_reg_average[p].signal < threshold.signal) || (polarity_held[p] < 0)
+          || overloaded_expected[p];
       far_end_expected[p] = (seq_reg_average[p].residual >= reg_seq_config.far_end_level);
       fail_fire_expected[p] = reg_seq_config.status_pairs[p] &&
           run_fires(failing_expected[p], hold_expected, fail_count[p], reg_seq_config.fail_hold);
@@ -276,8 +279,10 @@ module bgt_seq_checker
         all_far_end_expected &= far_end_expected[p];
       end
     end
+    counted_holdoff = (seq_reg_status.holdoff & reg_seq_config.status_pairs) != '0;
+    good_pause_expected = hold_expected || counted_holdoff;
     good_fire_expected =
-        run_fires(all_good_expected, hold_expected, good_count, reg_seq_config.ok_hold);
+        run_fires(all_good_expected, good_pause_expected, good_count, reg_seq_config.ok_hold);
     far_end_fire_expected =
         run_fires(all_far_end_expected, 1'b0, far_end_count, reg_seq_config.far_end_hold);
   end
@@ -292,7 +297,9 @@ module bgt_seq_checker
         active_count[p] <= 0;
       end
     end else begin
-      good_count <= run_next(run_restart_expected, hold_expected, all_good_expected, good_count);
+      good_count <= run_next(
+          run_restart_expected, good_pause_expected, all_good_expected, good_count
+      );
       far_end_count <= run_next(!step_ctrl.exit_far_end, 1'b0, all_far_end_expected, far_end_count);
       for (int p = 0; p < NUM_PAIRS; p++) begin
         fail_count[p] <= run_next(
@@ -609,6 +616,13 @@ module bgt_seq_checker
   assert property (maxwait_timer == TIMER_MAX |=> maxwait_timer == TIMER_MAX || $past(
       !maxwait_counting || expiry_expected
   ));
+
+  // Pause the good run while a counted pair is held off, and never qualify then
+  a_good_run_pause :
+  assert property (counted_holdoff && !run_restart_expected |=> good_run == $past(good_run));
+
+  a_holdoff_no_rise :
+  assert property (!seq_ctl_loc_rcvr_status && counted_holdoff |=> !seq_ctl_loc_rcvr_status);
 
   a_good_run_saturates :
   assert property (good_run == RUN_MAX |=> good_run == RUN_MAX || $past(

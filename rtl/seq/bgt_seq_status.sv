@@ -41,9 +41,12 @@ module bgt_seq_status
   logic [NUM_PAIRS-1:0] pair_good;
   logic [NUM_PAIRS-1:0] pair_failing;
   logic [NUM_PAIRS-1:0] pair_far_end;
+  logic [NUM_PAIRS-1:0] pair_positive;
+  logic [NUM_PAIRS-1:0] pair_negative;
   logic all_good;
   logic all_far_end;
   logic run_restart;
+  logic good_pause;
   logic good_fire;
   logic [NUM_PAIRS-1:0] fail_fire;
   logic [NUM_PAIRS-1:0] fail_held;
@@ -64,10 +67,13 @@ module bgt_seq_status
 
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
+      pair_negative[p] = avg_sts_average[p].polarity[POLARITY_W-1];
+      pair_positive[p] = !pair_negative[p] && (avg_sts_average[p].polarity != '0);
       pair_good[p] = (avg_sts_average[p].signal >= threshold.signal)
-          && (avg_sts_average[p].mse < threshold.mse_ok) && !ovl_sts_active[p];
+          && (avg_sts_average[p].mse < threshold.mse_ok) && pair_positive[p];
       pair_failing[p] = (avg_sts_average[p].mse > threshold.mse_fail)
-          || (avg_sts_average[p].signal < threshold.signal) || ovl_sts_overloaded[p];
+          || (avg_sts_average[p].signal < threshold.signal) || pair_negative[p]
+          || ovl_sts_overloaded[p];
       pair_far_end[p] = (avg_sts_average[p].residual >= reg_sts_far_end_level);
     end
   end
@@ -78,7 +84,10 @@ module bgt_seq_status
   assign all_far_end = &(pair_far_end | ~reg_sts_pairs);
 
   // Run the good and failing counters
+  // The good run also pauses while a counted pair is held off, because its averages are frozen
+  // then and must not qualify the status.
   assign run_restart = seq_sts_force || seq_sts_restart || (phs_sts_phase == PHASE_IDLE);
+  assign good_pause = seq_sts_hold || (|(ovl_sts_active & reg_sts_pairs));
 
   bgt_seq_run #(
       .RUNS(1)
@@ -87,7 +96,7 @@ module bgt_seq_status
       .rst_n            (rst_n),
       .seq_run_condition(all_good),
       .seq_run_restart  (run_restart),
-      .seq_run_pause    (seq_sts_hold),
+      .seq_run_pause    (good_pause),
       .reg_run_length   (reg_sts_ok_hold),
       .run_seq_fire     (good_fire)
   );
