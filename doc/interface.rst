@@ -232,12 +232,6 @@ state except the two cases in `Wait states`_.
      - RW
      - 0x0000_0000
      - [4p+1:4p] echo shift ``SE_p``, [4p+3:4p+2] NEXT shift ``SN_p``
-   * - 0x01C
-     - FFE_PRE_INIT
-     - RW
-     - 0x0005_0000
-     - [19:0] initial stored value of FFE tap ``P-1``, two's complement,
-       clamped to the FFE range when written
    * - 0x020
      - COEF_ADDR
      - RW
