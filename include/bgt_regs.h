@@ -11,7 +11,6 @@
 #define BGT_SHAPER_OFFSET            0x010u
 #define BGT_DESKEW_OFFSET            0x014u
 #define BGT_CANCEL_SHIFT_OFFSET      0x018u
-#define BGT_FFE_PRE_INIT_OFFSET      0x01Cu
 #define BGT_COEF_ADDR_OFFSET         0x020u
 #define BGT_COEF_WDATA_OFFSET        0x024u
 #define BGT_COEF_RDATA_OFFSET        0x028u
@@ -75,7 +74,6 @@
 #define BGT_SHAPER_RESET            0x00002060u
 #define BGT_DESKEW_RESET            0x00000000u
 #define BGT_CANCEL_SHIFT_RESET      0x00000000u
-#define BGT_FFE_PRE_INIT_RESET      0x00050000u
 #define BGT_COEF_ADDR_RESET         0x00000000u
 #define BGT_COEF_WDATA_RESET        0x00000000u
 #define BGT_COEF_RDATA_RESET        0x00000000u
@@ -247,13 +245,10 @@
 #define BGT_COEF_CMD_READ 1u
 #define BGT_COEF_CMD_LOAD 2u
 
-/* FFE_MAIN_INIT, FFE_PRE_INIT (two's complement, clamped to +-MAX) and GAIN_INIT (to MAX) */
+/* FFE_MAIN_INIT (two's complement, clamped to +-MAX) and GAIN_INIT (clamped to MAX) */
 #define BGT_FFE_MAIN_INIT_SHIFT 0u
 #define BGT_FFE_MAIN_INIT_MASK  0x000FFFFFu
 #define BGT_FFE_MAIN_INIT_MAX   524255u
-#define BGT_FFE_PRE_INIT_SHIFT  0u
-#define BGT_FFE_PRE_INIT_MASK   0x000FFFFFu
-#define BGT_FFE_PRE_INIT_MAX    524255u
 #define BGT_GAIN_INIT_SHIFT     0u
 #define BGT_GAIN_INIT_MASK      0x000FFFFFu
 #define BGT_GAIN_INIT_MAX       1048567u

@@ -102,9 +102,8 @@ package bgt_pkg;
   localparam logic [GAIN_COEF_W-1:0] GAIN_COEF_MAX =
       GAIN_COEF_W'((1 << GAIN_COEF_W) - (1 << (GAIN_DROP - 1)) - 1);
 
-  // Reset values of the FFE main tap (1.0), tap P-1 (1.25) and the gain trim (3.0)
+  // Reset values of the FFE main tap (1.0) and the gain trim (3.0)
   localparam logic signed [FFE_COEF_W-1:0] FFE_MAIN_RESET = FFE_COEF_W'(1 << (FFE_USED_FRAC + FFE_DROP));
-  localparam logic signed [FFE_COEF_W-1:0] FFE_PRE_RESET = FFE_COEF_W'(5 << (FFE_USED_FRAC + FFE_DROP - 2));
   localparam logic [GAIN_COEF_W-1:0] GAIN_RESET = GAIN_COEF_W'(3 << (GAIN_USED_FRAC + GAIN_DROP));
 
   // Adaptation control
@@ -130,7 +129,6 @@ package bgt_pkg;
   // Coefficient initial values, loaded on a reinitialization
   typedef struct packed {
     logic signed [FFE_COEF_W-1:0] ffe_main;
-    logic signed [FFE_COEF_W-1:0] ffe_pre;
     logic [GAIN_COEF_W-1:0]       gain;
   } coef_init_t;
 

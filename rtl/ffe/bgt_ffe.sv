@@ -42,9 +42,9 @@ module bgt_ffe
   localparam int SUM_CYCLE = PRODUCT_CYCLE + 1;
   localparam int START_W = $clog2(PRODUCT_CYCLE + 1);
 
-  // Reset the main tap to 1.0 and tap P-1 to 1.25
+  // Reset the main tap to 1.0
   localparam logic [TAPS-1:0][FFE_COEF_W-1:0] TAP_RESET =
-      (TAPS * FFE_COEF_W)'({FFE_MAIN_RESET, FFE_PRE_RESET}) << ((CURSOR - 1) * FFE_COEF_W);
+      (TAPS * FFE_COEF_W)'(FFE_MAIN_RESET) << (CURSOR * FFE_COEF_W);
   localparam logic [TAPS-1:0] ADAPTIVE_TAPS = ~(TAPS'(1) << CURSOR);
 
   // Set the output limits
@@ -166,10 +166,10 @@ module bgt_ffe
   assign reg_gain_load = reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_GAIN);
   assign reg_request_unused = ^{reg_ffe_coef_req.pair, reg_ffe_coef_req.filter};
 
-  // Reinitialize every tap to zero but the main tap and tap P-1
+  // Reinitialize every tap to zero but the main tap
   always_comb begin
     reg_tap_init = '0;
-    reg_tap_init[CURSOR-:2] = {reg_ffe_coef_init.ffe_main, reg_ffe_coef_init.ffe_pre};
+    reg_tap_init[CURSOR] = reg_ffe_coef_init.ffe_main;
   end
 
   // Store the taps and the gain trim

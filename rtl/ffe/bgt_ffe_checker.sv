@@ -93,7 +93,6 @@ module bgt_ffe_checker
   longint comp_factor;
   longint comp_value;
   longint init_main_held;
-  longint init_pre_held;
   longint init_gain_held;
 
   longint tap_used[TAPS];
@@ -117,7 +116,6 @@ module bgt_ffe_checker
   longint gain_value[LANES];
   longint out_value[LANES];
   longint tap_value[TAPS];
-  longint tap_init_held[TAPS];
   longint gain_stored_value;
 
   function automatic longint rnd(longint value, int shift);
@@ -267,10 +265,8 @@ module bgt_ffe_checker
     end
     if (seq_ffe_reinit) begin
       for (int k = 0; k < TAPS; k++) begin
-        tap_next[k] = 0;
+        tap_next[k] = (k == CURSOR) ? longint'(reg_ffe_coef_init.ffe_main) : 0;
       end
-      tap_next[CURSOR]   = longint'(reg_ffe_coef_init.ffe_main);
-      tap_next[CURSOR-1] = longint'(reg_ffe_coef_init.ffe_pre);
     end
     if (seq_gain_reinit) begin
       gain_next = longint'(reg_ffe_coef_init.gain);
@@ -289,19 +285,15 @@ module bgt_ffe_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < TAPS; k++) begin
-        model_tap_stored[k] <= '0;
+        model_tap_stored[k] <= (k == CURSOR) ? FFE_MAIN_RESET : '0;
       end
-      model_tap_stored[CURSOR] <= FFE_MAIN_RESET;
-      model_tap_stored[CURSOR-1] <= FFE_PRE_RESET;
       model_gain_stored <= GAIN_RESET;
       model_rdata <= '0;
       clamp_held <= '0;
       init_main_held <= 0;
-      init_pre_held <= 0;
       init_gain_held <= 0;
     end else begin
       init_main_held <= longint'(reg_ffe_coef_init.ffe_main);
-      init_pre_held  <= longint'(reg_ffe_coef_init.ffe_pre);
       init_gain_held <= longint'(reg_ffe_coef_init.gain);
       for (int k = 0; k < TAPS; k++) begin
         model_tap_stored[k] <= FFE_COEF_W'(tap_next[k]);
@@ -398,10 +390,7 @@ module bgt_ffe_checker
     end
     for (int k = 0; k < TAPS; k++) begin
       tap_value[k] = longint'($signed(bank_ffe_tap_stored[k])) - TAP_OFFSET;
-      tap_init_held[k] = 0;
     end
-    tap_init_held[CURSOR] = init_main_held;
-    tap_init_held[CURSOR-1] = init_pre_held;
     gain_stored_value = longint'(bank_ffe_gain_stored) - GAIN_OFFSET;
   end
 
@@ -484,7 +473,7 @@ module bgt_ffe_checker
     // After a reinitialization only a load leaves a tap off its initial value
     a_tap_reinit :
     assert property (disable iff (!rst_n) edge_seen && seq_ffe_reinit && !request_tap_load[k] |=>
-                     tap_value[k] == tap_init_held[k]);
+                     tap_value[k] == ((k == CURSOR) ? init_main_held : 0));
   end
 
   a_main_tap_hold :
@@ -518,11 +507,6 @@ module bgt_ffe_checker
                    longint'(reg_ffe_coef_init.ffe_main) <= TAP_MAX &&
                    longint'(reg_ffe_coef_init.ffe_main) >= -TAP_MAX);
 
-  a_pre_init_range :
-  assert property (disable iff (!rst_n) edge_seen && seq_ffe_reinit |->
-                   longint'(reg_ffe_coef_init.ffe_pre) <= TAP_MAX &&
-                   longint'(reg_ffe_coef_init.ffe_pre) >= -TAP_MAX);
-
   a_gain_init_range :
   assert property (disable iff (!rst_n) edge_seen && seq_gain_reinit |->
                    longint'(reg_ffe_coef_init.gain) <= GAIN_MAX);
@@ -555,7 +539,6 @@ module bgt_ffe_checker
   a_reset_state :
   assert property (!rst_n |=> ffe_dfe_out == '0 && ffe_reg_sat == '0 && ffe_reg_clamp == '0 &&
                    ffe_reg_coef_rdata == '0 && tap_value[CURSOR] == longint'(FFE_MAIN_RESET) &&
-                   tap_value[CURSOR-1] == longint'(FFE_PRE_RESET) &&
                    gain_stored_value == longint'(GAIN_RESET));
 
 endmodule

@@ -31,7 +31,6 @@ module bgt_regs_config
   reg_word_t deskew_word;
   reg_word_t cancel_shift_word;
   reg_word_t ffe_main_init_word;
-  reg_word_t ffe_pre_init_word;
   reg_word_t gain_init_word;
   reg_word_t adapt_ctrl_word;
   reg_word_t adapt_step_word;
@@ -55,10 +54,8 @@ module bgt_regs_config
 
   reg_word_t deskew_clamped;
   reg_word_t ffe_main_clamped;
-  reg_word_t ffe_pre_clamped;
   reg_word_t gain_init_clamped;
   logic signed [FFE_COEF_W-1:0] ffe_main_written;
-  logic signed [FFE_COEF_W-1:0] ffe_pre_written;
   logic [GAIN_COEF_W-1:0] gain_init_written;
   logic afe_written_s1;
 
@@ -76,7 +73,6 @@ module bgt_regs_config
 
   // Clamp the initial values to their coefficient ranges
   assign ffe_main_written  = apb_cfg_wdata[FFE_COEF_W-1:0];
-  assign ffe_pre_written   = apb_cfg_wdata[FFE_COEF_W-1:0];
   assign gain_init_written = apb_cfg_wdata[GAIN_COEF_W-1:0];
 
   always_comb begin
@@ -87,17 +83,6 @@ module bgt_regs_config
       ffe_main_clamped[FFE_COEF_W-1:0] = -FFE_COEF_MAX;
     end else begin
       ffe_main_clamped[FFE_COEF_W-1:0] = ffe_main_written;
-    end
-  end
-
-  always_comb begin
-    ffe_pre_clamped = '0;
-    if (ffe_pre_written > FFE_COEF_MAX) begin
-      ffe_pre_clamped[FFE_COEF_W-1:0] = FFE_COEF_MAX;
-    end else if (ffe_pre_written < -FFE_COEF_MAX) begin
-      ffe_pre_clamped[FFE_COEF_W-1:0] = -FFE_COEF_MAX;
-    end else begin
-      ffe_pre_clamped[FFE_COEF_W-1:0] = ffe_pre_written;
     end
   end
 
@@ -119,7 +104,6 @@ module bgt_regs_config
       deskew_word        <= '0;
       cancel_shift_word  <= '0;
       ffe_main_init_word <= FFE_MAIN_INIT_RESET;
-      ffe_pre_init_word  <= FFE_PRE_INIT_RESET;
       gain_init_word     <= GAIN_INIT_RESET;
       adapt_ctrl_word    <= '0;
       adapt_step_word    <= '0;
@@ -148,7 +132,6 @@ module bgt_regs_config
         SEL_DESKEW: deskew_word <= deskew_clamped & DESKEW_BITS;
         SEL_CANCEL_SHIFT: cancel_shift_word <= apb_cfg_wdata & CANCEL_SHIFT_BITS;
         SEL_FFE_MAIN_INIT: ffe_main_init_word <= ffe_main_clamped & FFE_MAIN_INIT_BITS;
-        SEL_FFE_PRE_INIT: ffe_pre_init_word <= ffe_pre_clamped & FFE_PRE_INIT_BITS;
         SEL_GAIN_INIT: gain_init_word <= gain_init_clamped & GAIN_INIT_BITS;
         SEL_ADAPT_CTRL: adapt_ctrl_word <= apb_cfg_wdata & ADAPT_CTRL_BITS;
         SEL_ADAPT_STEP: adapt_step_word <= apb_cfg_wdata & ADAPT_STEP_BITS;
@@ -210,7 +193,6 @@ module bgt_regs_config
   end
 
   assign reg_pair_coef_init.ffe_main = ffe_main_init_word[FFE_COEF_W-1:0];
-  assign reg_pair_coef_init.ffe_pre = ffe_pre_init_word[FFE_COEF_W-1:0];
   assign reg_pair_coef_init.gain = gain_init_word[GAIN_COEF_W-1:0];
 
   // Software adaptation control
@@ -285,7 +267,6 @@ module bgt_regs_config
       SEL_DESKEW: cfg_apb_rdata = deskew_word;
       SEL_CANCEL_SHIFT: cfg_apb_rdata = cancel_shift_word;
       SEL_FFE_MAIN_INIT: cfg_apb_rdata = ffe_main_init_word;
-      SEL_FFE_PRE_INIT: cfg_apb_rdata = ffe_pre_init_word;
       SEL_GAIN_INIT: cfg_apb_rdata = gain_init_word;
       SEL_ADAPT_CTRL: cfg_apb_rdata = adapt_ctrl_word;
       SEL_ADAPT_STEP: cfg_apb_rdata = adapt_step_word;

@@ -38,7 +38,6 @@ module bgt_regs_decode
       ADDR_SHAPER: dec_regs_decode.select = SEL_SHAPER;
       ADDR_DESKEW: dec_regs_decode.select = SEL_DESKEW;
       ADDR_CANCEL_SHIFT: dec_regs_decode.select = SEL_CANCEL_SHIFT;
-      ADDR_FFE_PRE_INIT: dec_regs_decode.select = SEL_FFE_PRE_INIT;
       ADDR_COEF_ADDR: dec_regs_decode.select = SEL_COEF_ADDR;
       ADDR_COEF_WDATA: dec_regs_decode.select = SEL_COEF_WDATA;
       ADDR_COEF_RDATA: dec_regs_decode.select = SEL_COEF_RDATA;

@@ -46,7 +46,7 @@ module bgt_regs_map_checker
   } rw_entry_t;
 
   localparam int WORD_LSB = 2;
-  localparam int FIXED_WORDS = 30;
+  localparam int FIXED_WORDS = 29;
   localparam int RW_WORDS = FIXED_WORDS + 2 * SCHED_STEPS;
   localparam int FFE_INIT_MAX = 524255;
   localparam int GAIN_INIT_MAX = 1048567;
@@ -59,7 +59,6 @@ module bgt_regs_map_checker
   localparam addr_t ADDR_SHAPER = 'h010;
   localparam addr_t ADDR_DESKEW = 'h014;
   localparam addr_t ADDR_CANCEL_SHIFT = 'h018;
-  localparam addr_t ADDR_FFE_PRE_INIT = 'h01C;
   localparam addr_t ADDR_FFE_MAIN_INIT = 'h034;
   localparam addr_t ADDR_GAIN_INIT = 'h038;
   localparam addr_t ADDR_RETRAIN = 'h03C;
@@ -101,7 +100,6 @@ module bgt_regs_map_checker
       '{ADDR_SHAPER, 32'h0000_2060, 32'h0000_7F7F},
       '{ADDR_DESKEW, 32'h0000_0000, 32'h0000_FFFF},
       '{ADDR_CANCEL_SHIFT, 32'h0000_0000, 32'h0000_FFFF},
-      '{ADDR_FFE_PRE_INIT, 32'h0005_0000, 32'h000F_FFFF},
       '{ADDR_FFE_MAIN_INIT, 32'h0004_0000, 32'h000F_FFFF},
       '{ADDR_GAIN_INIT, 32'h0003_0000, 32'h000F_FFFF},
       '{ADDR_ADAPT_CTRL, 32'h0000_0000, 32'h8000_077F},
@@ -192,7 +190,7 @@ module bgt_regs_map_checker
           if (int'(value[4*pair+:4]) > DESKEW_MAX) value[4*pair+:4] = 4'(DESKEW_MAX);
         end
       end
-      ADDR_FFE_MAIN_INIT, ADDR_FFE_PRE_INIT: begin
+      ADDR_FFE_MAIN_INIT: begin
         signed_init = int'($signed(data[19:0]));
         if (signed_init > FFE_INIT_MAX) signed_init = FFE_INIT_MAX;
         if (signed_init < -FFE_INIT_MAX) signed_init = -FFE_INIT_MAX;
@@ -317,7 +315,6 @@ module bgt_regs_map_checker
   word_t deskew_held;
   word_t cancel_shift_held;
   word_t ffe_main_init_held;
-  word_t ffe_pre_init_held;
   word_t gain_init_held;
   word_t adapt_ctrl_held;
   word_t adapt_step_held;
@@ -351,7 +348,6 @@ module bgt_regs_map_checker
     deskew_held = held(ADDR_DESKEW);
     cancel_shift_held = held(ADDR_CANCEL_SHIFT);
     ffe_main_init_held = held(ADDR_FFE_MAIN_INIT);
-    ffe_pre_init_held = held(ADDR_FFE_PRE_INIT);
     gain_init_held = held(ADDR_GAIN_INIT);
     adapt_ctrl_held = held(ADDR_ADAPT_CTRL);
     adapt_step_held = held(ADDR_ADAPT_STEP);
@@ -460,7 +456,6 @@ module bgt_regs_map_checker
   a_coef_init :
   assert property (edge_seen |->
                    (reg_pair_coef_init.ffe_main == ffe_main_init_held[19:0]) &&
-                   (reg_pair_coef_init.ffe_pre == ffe_pre_init_held[19:0]) &&
                    (reg_pair_coef_init.gain == gain_init_held[19:0]));
 
   a_software_control :

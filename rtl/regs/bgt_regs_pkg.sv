@@ -22,7 +22,6 @@ package bgt_regs_pkg;
   localparam reg_addr_t ADDR_SHAPER = 12'h010;
   localparam reg_addr_t ADDR_DESKEW = 12'h014;
   localparam reg_addr_t ADDR_CANCEL_SHIFT = 12'h018;
-  localparam reg_addr_t ADDR_FFE_PRE_INIT = 12'h01C;
   localparam reg_addr_t ADDR_COEF_ADDR = 12'h020;
   localparam reg_addr_t ADDR_COEF_WDATA = 12'h024;
   localparam reg_addr_t ADDR_COEF_RDATA = 12'h028;
@@ -78,7 +77,6 @@ package bgt_regs_pkg;
   localparam reg_word_t ID_VALUE = 32'h4247_5402;
   localparam reg_word_t AFE_RESET = 32'h0000_2000;
   localparam reg_word_t SHAPER_RESET = 32'h0000_2060;
-  localparam reg_word_t FFE_PRE_INIT_RESET = 32'h0005_0000;
   localparam reg_word_t FFE_MAIN_INIT_RESET = 32'h0004_0000;
   localparam reg_word_t GAIN_INIT_RESET = 32'h0003_0000;
   localparam reg_word_t TIMING_GAIN_RESET = 32'h0005_9CA4;
@@ -205,7 +203,6 @@ package bgt_regs_pkg;
   localparam reg_word_t SHAPER_BITS = 32'h0000_7F7F;
   localparam reg_word_t DESKEW_BITS = 32'h0000_FFFF;
   localparam reg_word_t CANCEL_SHIFT_BITS = 32'h0000_FFFF;
-  localparam reg_word_t FFE_PRE_INIT_BITS = 32'h000F_FFFF;
   localparam reg_word_t FFE_MAIN_INIT_BITS = 32'h000F_FFFF;
   localparam reg_word_t GAIN_INIT_BITS = 32'h000F_FFFF;
   localparam reg_word_t ADAPT_CTRL_BITS = 32'h8000_077F;
@@ -240,7 +237,6 @@ package bgt_regs_pkg;
     SEL_SHAPER,
     SEL_DESKEW,
     SEL_CANCEL_SHIFT,
-    SEL_FFE_PRE_INIT,
     SEL_COEF_ADDR,
     SEL_COEF_WDATA,
     SEL_COEF_RDATA,
