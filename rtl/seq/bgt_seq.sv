@@ -3,31 +3,32 @@
 module bgt_seq
   import bgt_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  phase_e                                     phs_seq_phase,
-    input  role_e                                      phs_seq_role,
-    input  logic                                       top_seq_training,
-    input  slicer_error_t [  NUM_PAIRS-1:0][LANES-1:0] pair_seq_error,
-    input  soft_symbol_t  [  NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual,
-    input  pam_code_t     [  NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision,
-    input  adc_sample_t   [  NUM_PAIRS-1:0][  LANES:0] pair_seq_regressor,
-    input  adc_sample_t   [  NUM_PAIRS-1:0][LANES-1:0] adc_seq_sample,
-    input  seq_config_t                                reg_seq_config,
-    input  sched_step_t   [SCHED_STEPS-1:0]            reg_seq_sched,
-    input  logic                                       reg_seq_retrain,
-    output adapt_ctrl_t   [  NUM_PAIRS-1:0]            seq_pair_adapt_ctrl,
-    output logic          [ADAPT_UNITS-1:0]            seq_pair_reinit,
-    output timing_mode_e                               seq_tr_mode,
-    output logic                                       seq_tr_reinit,
-    output agc_mode_e                                  seq_agc_mode,
-    output logic                                       seq_agc_reinit,
-    output logic                                       seq_ctl_loc_rcvr_status,
-    output pair_average_t [  NUM_PAIRS-1:0]            seq_reg_average,
-    output seq_status_t                                seq_reg_status,
-    output logic                                       seq_reg_maxwait,
-    output logic                                       seq_reg_retrain,
-    output logic          [  NUM_PAIRS-1:0]            seq_reg_overload
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  phase_e                                           phs_seq_phase,
+    input  role_e                                            phs_seq_role,
+    input  logic                                             top_seq_training,
+    input  slicer_error_t [  NUM_PAIRS-1:0][      LANES-1:0] pair_seq_error,
+    input  soft_symbol_t  [  NUM_PAIRS-1:0][      LANES-1:0] pair_seq_residual,
+    input  pam_code_t     [  NUM_PAIRS-1:0][      LANES-1:0] pair_seq_decision,
+    input  adc_sample_t   [  NUM_PAIRS-1:0][        LANES:0] pair_seq_regressor,
+    input  adc_sample_t   [  NUM_PAIRS-1:0][      LANES-1:0] adc_seq_sample,
+    input  seq_config_t                                      reg_seq_config,
+    input  sched_step_t   [SCHED_STEPS-1:0]                  reg_seq_sched,
+    input  logic                                             reg_seq_retrain,
+    output adapt_ctrl_t   [  NUM_PAIRS-1:0]                  seq_pair_adapt_ctrl,
+    output logic          [ADAPT_UNITS-1:0]                  seq_pair_reinit,
+    output logic          [  NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit,
+    output timing_mode_e                                     seq_tr_mode,
+    output logic                                             seq_tr_reinit,
+    output agc_mode_e                                        seq_agc_mode,
+    output logic                                             seq_agc_reinit,
+    output logic                                             seq_ctl_loc_rcvr_status,
+    output pair_average_t [  NUM_PAIRS-1:0]                  seq_reg_average,
+    output seq_status_t                                      seq_reg_status,
+    output logic                                             seq_reg_maxwait,
+    output logic                                             seq_reg_retrain,
+    output logic          [  NUM_PAIRS-1:0]                  seq_reg_overload
 );
 
   localparam logic [ADAPT_UNITS-1:0] EQUALIZER_UNITS = (ADAPT_UNITS'(1) << ADAPT_FFE)
@@ -58,6 +59,8 @@ module bgt_seq
   logic [NUM_PAIRS-1:0] ovl_seq_active;
   logic [NUM_PAIRS-1:0] ovl_seq_overloaded;
   logic [NUM_PAIRS-1:0] sts_seq_failing;
+  logic [NUM_PAIRS-1:0] sts_seq_negated;
+  logic [NUM_PAIRS-1:0] pair_restart;
   logic timing_holdoff;
   logic [1:0] timing_holdoff_delay;
   logic timing_coast;
@@ -99,7 +102,14 @@ module bgt_seq
 
   assign seq_pair_reinit = {ADAPT_UNITS{unit_reinit}} & ~reg_seq_config.freeze
       & ~({ADAPT_UNITS{equalizer_kept}} & EQUALIZER_UNITS);
-  assign seq_tr_reinit = cold_restart;
+
+  // Restart the equalizer of a negated pair alone
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_own_reinit
+    assign seq_pair_own_reinit[pair] = {ADAPT_UNITS{sts_seq_negated[pair]}} & EQUALIZER_UNITS
+        & ~reg_seq_config.freeze;
+  end
+
+  assign seq_tr_reinit  = cold_restart;
   assign seq_agc_reinit = cold_restart;
 
   // Step through the schedule
@@ -209,6 +219,7 @@ module bgt_seq
   // Average the error, signal, residual and polarity of each pair
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_average
     assign average_enable[pair] = (phs_seq_phase != PHASE_IDLE) && !ovl_seq_active[pair];
+    assign pair_restart[pair]   = average_restart || sts_seq_negated[pair];
 
     bgt_seq_average #(
         .SAMPLE_W   (ERR_W),
@@ -220,7 +231,7 @@ module bgt_seq
         .pair_avg_sample(pair_seq_error[pair]),
         .reg_avg_shift  (reg_seq_config.mse_shift),
         .seq_avg_enable (average_enable[pair]),
-        .seq_avg_clear  (average_restart),
+        .seq_avg_clear  (pair_restart[pair]),
         .avg_seq_value  (seq_reg_average[pair].mse)
     );
 
@@ -258,7 +269,7 @@ module bgt_seq
         .pair_pol_sample  (pair_seq_regressor[pair]),
         .pair_pol_decision(pair_seq_decision[pair]),
         .seq_pol_enable   (average_enable[pair]),
-        .seq_pol_clear    (average_restart),
+        .seq_pol_clear    (pair_restart[pair]),
         .pol_seq_value    (seq_reg_average[pair].polarity)
     );
   end
@@ -275,6 +286,7 @@ module bgt_seq
       .seq_sts_hold         (mode_status_hold),
       .seq_sts_far_end_step (sch_seq_step.ctrl.exit_far_end),
       .reg_sts_retrain      (reg_seq_retrain),
+      .reg_sts_software     (reg_seq_config.software),
       .avg_sts_average      (seq_reg_average),
       .ovl_sts_active       (ovl_seq_active),
       .ovl_sts_overloaded   (ovl_seq_overloaded),
@@ -290,7 +302,8 @@ module bgt_seq
       .sts_seq_far_end      (sts_seq_far_end),
       .sts_seq_expiry       (sts_seq_expiry),
       .sts_seq_drop         (seq_reg_retrain),
-      .sts_seq_failing      (sts_seq_failing)
+      .sts_seq_failing      (sts_seq_failing),
+      .sts_seq_negated      (sts_seq_negated)
   );
 
   assign seq_reg_maxwait = sts_seq_expiry;

@@ -3,48 +3,51 @@
 module bgt_seq_checker
   import bgt_pkg::*;
 (
-    input logic                                                            clk,
-    input logic                                                            rst_n,
-    input phase_e                                                          phs_seq_phase,
-    input role_e                                                           phs_seq_role,
-    input logic                                                            top_seq_training,
-    input slicer_error_t [                       NUM_PAIRS-1:0][LANES-1:0] pair_seq_error,
-    input soft_symbol_t  [                       NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual,
-    input pam_code_t     [                       NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision,
-    input adc_sample_t   [                       NUM_PAIRS-1:0][  LANES:0] pair_seq_regressor,
-    input adc_sample_t   [                       NUM_PAIRS-1:0][LANES-1:0] adc_seq_sample,
-    input seq_config_t                                                     reg_seq_config,
-    input logic                                                            reg_seq_retrain,
-    input adapt_ctrl_t   [                       NUM_PAIRS-1:0]            seq_pair_adapt_ctrl,
-    input logic          [                     ADAPT_UNITS-1:0]            seq_pair_reinit,
-    input timing_mode_e                                                    seq_tr_mode,
-    input logic                                                            seq_tr_reinit,
-    input agc_mode_e                                                       seq_agc_mode,
-    input logic                                                            seq_agc_reinit,
-    input logic                                                            seq_ctl_loc_rcvr_status,
-    input pair_average_t [                       NUM_PAIRS-1:0]            seq_reg_average,
-    input seq_status_t                                                     seq_reg_status,
-    input logic                                                            seq_reg_retrain,
-    input logic                                                            seq_reg_maxwait,
-    input logic          [                       NUM_PAIRS-1:0]            seq_reg_overload,
-    input logic                                                            schedule_restart,
-    input logic                                                            status_force,
-    input logic                                                            status_hold,
-    input step_ctrl_t                                                      step_ctrl,
-    input logic          [                       NUM_PAIRS-1:0]            overloaded,
-    input logic                                                            minwait_elapsed,
-    input logic          [                       NUM_PAIRS-1:0]            fail_held,
-    input logic          [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0]            step_timer,
-    input logic                                                            step_advance,
-    input logic          [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0]            minwait_timer,
-    input logic          [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0]            maxwait_timer,
-    input hold_time_t                                                      good_run,
-    input logic                                                            all_good,
-    input hold_time_t    [                       NUM_PAIRS-1:0]            fail_run,
-    input logic          [                       NUM_PAIRS-1:0]            pair_failing,
-    input hold_time_t                                                      far_end_run,
-    input logic                                                            all_far_end,
-    input hold_time_t    [                       NUM_PAIRS-1:0]            active_run
+    input logic clk,
+    input logic rst_n,
+    input phase_e phs_seq_phase,
+    input role_e phs_seq_role,
+    input logic top_seq_training,
+    input slicer_error_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_error,
+    input soft_symbol_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual,
+    input pam_code_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision,
+    input adc_sample_t [NUM_PAIRS-1:0][LANES:0] pair_seq_regressor,
+    input adc_sample_t [NUM_PAIRS-1:0][LANES-1:0] adc_seq_sample,
+    input seq_config_t reg_seq_config,
+    input logic reg_seq_retrain,
+    input adapt_ctrl_t [NUM_PAIRS-1:0] seq_pair_adapt_ctrl,
+    input logic [ADAPT_UNITS-1:0] seq_pair_reinit,
+    input logic [NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit,
+    input timing_mode_e seq_tr_mode,
+    input logic seq_tr_reinit,
+    input agc_mode_e seq_agc_mode,
+    input logic seq_agc_reinit,
+    input logic seq_ctl_loc_rcvr_status,
+    input pair_average_t [NUM_PAIRS-1:0] seq_reg_average,
+    input seq_status_t seq_reg_status,
+    input logic seq_reg_retrain,
+    input logic seq_reg_maxwait,
+    input logic [NUM_PAIRS-1:0] seq_reg_overload,
+    input logic schedule_restart,
+    input logic status_force,
+    input logic status_hold,
+    input step_ctrl_t step_ctrl,
+    input logic [NUM_PAIRS-1:0] overloaded,
+    input logic minwait_elapsed,
+    input logic [NUM_PAIRS-1:0] fail_held,
+    input logic [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0] step_timer,
+    input logic step_advance,
+    input logic [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0] minwait_timer,
+    input logic [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0] maxwait_timer,
+    input hold_time_t good_run,
+    input logic all_good,
+    input hold_time_t [NUM_PAIRS-1:0] fail_run,
+    input logic [NUM_PAIRS-1:0] pair_failing,
+    input hold_time_t far_end_run,
+    input logic all_far_end,
+    input hold_time_t [NUM_PAIRS-1:0] active_run,
+    input logic [NUM_PAIRS-1:0] negated,
+    input hold_time_t [NUM_PAIRS-1:0] negated_run
 );
 
   localparam int TIMER_W = STEP_DURATION_W + TIMER_TICK_SHIFT;
@@ -105,6 +108,10 @@ module bgt_seq_checker
   logic good_fire_expected;
   logic far_end_fire_expected;
   logic [NUM_PAIRS-1:0] fail_fire_expected;
+  logic [NUM_PAIRS-1:0] negative_expected;
+  logic [NUM_PAIRS-1:0] negated_expected;
+  logic [NUM_PAIRS-1:0] negated_restart_expected;
+  count_t negated_count[NUM_PAIRS];
   logic [NUM_PAIRS-1:0] overloaded_expected;
   count_t minwait_count;
   logic minwait_expected;
@@ -274,6 +281,11 @@ module bgt_seq_checker
       far_end_expected[p] = (seq_reg_average[p].residual >= reg_seq_config.far_end_level);
       fail_fire_expected[p] = reg_seq_config.status_pairs[p] &&
           run_fires(failing_expected[p], hold_expected, fail_count[p], reg_seq_config.fail_hold);
+      negative_expected[p] = (polarity_held[p] < 0);
+      negated_expected[p] = !reg_seq_config.software && run_fires(
+          negative_expected[p], hold_expected, negated_count[p], reg_seq_config.fail_hold);
+      negated_restart_expected[p] = run_restart_expected || reg_seq_config.software
+          || negated_expected[p];
       if (reg_seq_config.status_pairs[p]) begin
         all_good_expected &= good_expected[p];
         all_far_end_expected &= far_end_expected[p];
@@ -293,8 +305,9 @@ module bgt_seq_checker
       good_count <= 0;
       far_end_count <= 0;
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        fail_count[p]   <= 0;
-        active_count[p] <= 0;
+        fail_count[p]    <= 0;
+        active_count[p]  <= 0;
+        negated_count[p] <= 0;
       end
     end else begin
       good_count <= run_next(
@@ -307,6 +320,9 @@ module bgt_seq_checker
         );
         active_count[p] <= run_next(
             !seq_reg_status.holdoff[p], 1'b0, seq_reg_status.holdoff[p], active_count[p]
+        );
+        negated_count[p] <= run_next(
+            negated_restart_expected[p], hold_expected, negative_expected[p], negated_count[p]
         );
       end
     end
@@ -409,13 +425,18 @@ module bgt_seq_checker
       a_average_in_range :
       assert property (average_enable[p] |-> average_in_range[p][k]);
 
+      // The negated-pair rule restarts A_mse alone of the three
+      localparam bit PAIR_RESTARTS = (k == KIND_MSE);
+
       a_average_update :
-      assert property (average_enable[p] && !average_restart_expected |=> average_held[p][k] == $past(
+      assert property (average_enable[p] && !average_restart_expected
+          && !(PAIR_RESTARTS && negated[p]) |=> average_held[p][k] == $past(
           average_expected[p][k]
       ));
 
       a_average_hold :
-      assert property (!average_enable[p] && !average_restart_expected |=> $stable(
+      assert property (!average_enable[p] && !average_restart_expected
+          && !(PAIR_RESTARTS && negated[p]) |=> $stable(
           average_held[p][k]
       ));
     end
@@ -431,13 +452,13 @@ module bgt_seq_checker
     assert property (average_enable[p] |-> polarity_in_range[p]);
 
     a_polarity_update :
-    assert property (average_enable[p] && !average_restart_expected |=>
+    assert property (average_enable[p] && !average_restart_expected && !negated[p] |=>
         seq_reg_average[p].polarity == $past(
         polarity_expected[p]
     ));
 
     a_polarity_hold :
-    assert property (!average_enable[p] && !average_restart_expected |=> $stable(
+    assert property (!average_enable[p] && !average_restart_expected && !negated[p] |=> $stable(
         seq_reg_average[p].polarity
     ));
 
@@ -456,6 +477,40 @@ module bgt_seq_checker
     // Mark a pair overloaded by its own run
     a_overloaded :
     assert property (overloaded[p] == overloaded_expected[p]);
+
+    // Fire the negated-pair rule on its own run, counted pair or not
+    a_negated_rule :
+    assert property (negated[p] == negated_expected[p]);
+
+    a_negated_run :
+    assert property (count_t'(negated_run[p]) == ((negated_count[p] < count_t'(RUN_MAX)) ?
+        negated_count[p] : count_t'(RUN_MAX)));
+
+    a_negated_run_saturates :
+    assert property (negated_run[p] == RUN_MAX |=> negated_run[p] == RUN_MAX || $past(
+        status_force || schedule_restart || phs_seq_phase == PHASE_IDLE || status_hold
+        || reg_seq_config.software || negated[p] || !negative_expected[p]
+    ));
+
+    // Reinitialize the pair's unfrozen FFE, DFE and gain trim, and never its cancellers
+    a_negated_reinit :
+    assert property (seq_pair_own_reinit[p] == (negated[p] ?
+        EQUALIZER_UNITS & ~reg_seq_config.freeze : '0));
+
+    a_negated_cancellers :
+    assert property ((seq_pair_own_reinit[p] & CANCEL_UNITS) == '0);
+
+    // Restart the pair's A_pol and A_mse, with the same values as every average
+    a_negated_restart :
+    assert property (negated[p] |=> seq_reg_average[p].polarity == '0
+        && seq_reg_average[p].mse == AVERAGE_MAX);
+
+    // Leave the rule alone in software mode
+    a_negated_software :
+    assert property (reg_seq_config.software |-> !negated[p] && seq_pair_own_reinit[p] == '0);
+
+    a_negated_software_restart :
+    assert property (reg_seq_config.software |=> negated_run[p] == '0);
   end
 
   for (genvar u = 0; u < ADAPT_UNITS; u++) begin : g_unit
@@ -662,6 +717,7 @@ bind bgt_seq bgt_seq_checker u_seq_checker (
     .reg_seq_retrain        (reg_seq_retrain),
     .seq_pair_adapt_ctrl    (seq_pair_adapt_ctrl),
     .seq_pair_reinit        (seq_pair_reinit),
+    .seq_pair_own_reinit    (seq_pair_own_reinit),
     .seq_tr_mode            (seq_tr_mode),
     .seq_tr_reinit          (seq_tr_reinit),
     .seq_agc_mode           (seq_agc_mode),
@@ -689,5 +745,7 @@ bind bgt_seq bgt_seq_checker u_seq_checker (
     .pair_failing           (u_status.pair_failing),
     .far_end_run            (u_status.u_far_end_run.run_count),
     .all_far_end            (u_status.all_far_end),
-    .active_run             (u_overload.u_active_run.run_count)
+    .active_run             (u_overload.u_active_run.run_count),
+    .negated                (sts_seq_negated),
+    .negated_run            (u_status.u_negated_run.run_count)
 );

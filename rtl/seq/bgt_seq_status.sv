@@ -13,6 +13,7 @@ module bgt_seq_status
     input  logic                                 seq_sts_hold,
     input  logic                                 seq_sts_far_end_step,
     input  logic                                 reg_sts_retrain,
+    input  logic                                 reg_sts_software,
     input  pair_average_t  [      NUM_PAIRS-1:0] avg_sts_average,
     input  logic           [      NUM_PAIRS-1:0] ovl_sts_active,
     input  logic           [      NUM_PAIRS-1:0] ovl_sts_overloaded,
@@ -28,7 +29,8 @@ module bgt_seq_status
     output logic                                 sts_seq_far_end,
     output logic                                 sts_seq_expiry,
     output logic                                 sts_seq_drop,
-    output logic           [      NUM_PAIRS-1:0] sts_seq_failing
+    output logic           [      NUM_PAIRS-1:0] sts_seq_failing,
+    output logic           [      NUM_PAIRS-1:0] sts_seq_negated
 );
 
   localparam int TIMER_W = STEP_DURATION_W + TIMER_TICK_SHIFT;
@@ -50,6 +52,8 @@ module bgt_seq_status
   logic good_fire;
   logic [NUM_PAIRS-1:0] fail_fire;
   logic [NUM_PAIRS-1:0] fail_held;
+  logic [NUM_PAIRS-1:0] negated_restart;
+  logic [NUM_PAIRS-1:0] negated_fire;
   logic far_end_restart;
   logic far_end_fire;
   logic evaluate;
@@ -114,6 +118,23 @@ module bgt_seq_status
   );
 
   assign fail_held = fail_fire & reg_sts_pairs;
+
+  // Find the pairs that decide the negated symbols
+  assign negated_restart = {NUM_PAIRS{run_restart || reg_sts_software}} | negated_fire;
+
+  bgt_seq_run #(
+      .RUNS(NUM_PAIRS)
+  ) u_negated_run (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_run_condition(pair_negative),
+      .seq_run_restart  (negated_restart),
+      .seq_run_pause    ({NUM_PAIRS{seq_sts_hold}}),
+      .reg_run_length   (reg_sts_fail_hold),
+      .run_seq_fire     (negated_fire)
+  );
+
+  assign sts_seq_negated = negated_fire & ~{NUM_PAIRS{reg_sts_software}};
 
   // Decide the status, NOT_OK first
   assign evaluate = (phs_sts_phase != PHASE_IDLE) && !seq_sts_hold;

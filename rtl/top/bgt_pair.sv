@@ -16,6 +16,7 @@ module bgt_pair
     input  coef_init_t                                           reg_pair_coef_init,
     input  adapt_ctrl_t                                          seq_pair_adapt_ctrl,
     input  logic          [  ADAPT_UNITS-1:0]                    seq_pair_reinit,
+    input  logic          [  ADAPT_UNITS-1:0]                    seq_pair_own_reinit,
     input  gain_step_t                                           agc_pair_gain_step,
     input  pam_code_t     [ NEXT_FILTERS-1:0][TX_HIST_DEPTH-1:0] txh_nx_hist,
     output pam_code_t     [TX_HIST_DEPTH-1:0]                    txh_cancel_hist,
@@ -81,6 +82,11 @@ module bgt_pair
         (reg_pair_coef_req.unit == COEF_UNIT_DFE);
   end
 
+  // Join the port and pair reinitializations
+  logic [ADAPT_UNITS-1:0] pair_reinit;
+
+  assign pair_reinit = seq_pair_reinit | seq_pair_own_reinit;
+
   // Pick the canceller error source
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -123,8 +129,8 @@ module bgt_pair
       .dfe_ffe_error        (dfe_lms_error),
       .dfe_ffe_decision     (dfe_dsk_decision),
       .ffe_reg_clamp        (ffe_reg_clamp),
-      .seq_ffe_reinit       (seq_pair_reinit[ADAPT_FFE]),
-      .seq_gain_reinit      (seq_pair_reinit[ADAPT_GAIN]),
+      .seq_ffe_reinit       (pair_reinit[ADAPT_FFE]),
+      .seq_gain_reinit      (pair_reinit[ADAPT_GAIN]),
       .reg_ffe_coef_init    (reg_pair_coef_init),
       .agc_ffe_gain_step    (agc_pair_gain_step)
   );
@@ -142,7 +148,7 @@ module bgt_pair
       .reg_ec_adapt_step  (seq_pair_adapt_ctrl.step[ADAPT_ECHO]),
       .pair_ec_error      (pair_cancel_error),
       .ec_reg_clamp       (ec_reg_clamp),
-      .seq_ec_reinit      (seq_pair_reinit[ADAPT_ECHO])
+      .seq_ec_reinit      (pair_reinit[ADAPT_ECHO])
   );
 
   // Estimate the NEXT from the other pairs
@@ -158,7 +164,7 @@ module bgt_pair
       .reg_nx_adapt_step  (seq_pair_adapt_ctrl.step[ADAPT_NEXT]),
       .pair_nx_error      (pair_cancel_error),
       .nx_reg_clamp       (nx_reg_clamp),
-      .seq_nx_reinit      (seq_pair_reinit[ADAPT_NEXT])
+      .seq_nx_reinit      (pair_reinit[ADAPT_NEXT])
   );
 
   // Sum, equalize and slice
@@ -180,7 +186,7 @@ module bgt_pair
       .reg_dfe_adapt_enable(seq_pair_adapt_ctrl.enable[ADAPT_DFE]),
       .reg_dfe_adapt_step  (seq_pair_adapt_ctrl.step[ADAPT_DFE]),
       .dfe_reg_clamp       (dfe_reg_clamp),
-      .seq_dfe_reinit      (seq_pair_reinit[ADAPT_DFE])
+      .seq_dfe_reinit      (pair_reinit[ADAPT_DFE])
   );
 
   // Delay by the pair skew

@@ -52,6 +52,7 @@ module bgt_top
 
   adapt_ctrl_t [NUM_PAIRS-1:0] seq_pair_adapt_ctrl;
   logic [ADAPT_UNITS-1:0] seq_pair_reinit;
+  logic [NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit;
   timing_mode_e seq_tr_mode;
   logic seq_tr_reinit;
   agc_mode_e seq_agc_mode;
@@ -187,6 +188,7 @@ module bgt_top
       .reg_seq_retrain        (reg_seq_retrain),
       .seq_pair_adapt_ctrl    (seq_pair_adapt_ctrl),
       .seq_pair_reinit        (seq_pair_reinit),
+      .seq_pair_own_reinit    (seq_pair_own_reinit),
       .seq_tr_mode            (seq_tr_mode),
       .seq_tr_reinit          (seq_tr_reinit),
       .seq_agc_mode           (seq_agc_mode),
@@ -272,6 +274,7 @@ module bgt_top
         .reg_pair_coef_init    (reg_pair_coef_init),
         .seq_pair_adapt_ctrl   (seq_pair_adapt_ctrl[pair]),
         .seq_pair_reinit       (seq_pair_reinit),
+        .seq_pair_own_reinit   (seq_pair_own_reinit[pair]),
         .agc_pair_gain_step    (top_pair_gain_step),
         .txh_nx_hist           (txh_nx_hist[pair]),
         .txh_cancel_hist       (txh_cancel_hist[pair]),

@@ -9,3 +9,4 @@
 -F ../agc/bgt_agc_sva.f
 -F ../regs/bgt_regs_sva.f
 bgt_top_checker.sv
+bgt_pair_checker.sv
