@@ -3,47 +3,51 @@
 module bgt_seq_checker
   import bgt_pkg::*;
 (
-    input logic                                                            clk,
-    input logic                                                            rst_n,
-    input phase_e                                                          phs_seq_phase,
-    input role_e                                                           phs_seq_role,
-    input logic                                                            top_seq_training,
-    input slicer_error_t [                       NUM_PAIRS-1:0][LANES-1:0] pair_seq_error,
-    input soft_symbol_t  [                       NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual,
-    input pam_code_t     [                       NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision,
-    input adc_sample_t   [                       NUM_PAIRS-1:0][LANES-1:0] adc_seq_sample,
-    input seq_config_t                                                     reg_seq_config,
-    input logic                                                            reg_seq_retrain,
-    input adapt_ctrl_t   [                       NUM_PAIRS-1:0]            seq_pair_adapt_ctrl,
-    input logic          [                     ADAPT_UNITS-1:0]            seq_pair_reinit,
-    input timing_mode_e                                                    seq_tr_mode,
-    input logic                                                            seq_tr_reinit,
-    input agc_mode_e                                                       seq_agc_mode,
-    input logic                                                            seq_agc_reinit,
-    input logic                                                            seq_ctl_loc_rcvr_status,
-    input pair_average_t [                       NUM_PAIRS-1:0]            seq_reg_average,
-    input seq_status_t                                                     seq_reg_status,
-    input logic                                                            seq_reg_retrain,
-    input logic                                                            seq_reg_maxwait,
-    input logic          [                       NUM_PAIRS-1:0]            seq_reg_overload,
-    input logic                                                            schedule_restart,
-    input logic                                                            status_force,
-    input logic                                                            status_hold,
-    input step_ctrl_t                                                      step_ctrl,
-    input logic          [                       NUM_PAIRS-1:0]            overloaded,
-    input logic                                                            minwait_elapsed,
-    input logic          [                       NUM_PAIRS-1:0]            fail_held,
-    input logic          [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0]            step_timer,
-    input logic                                                            step_advance,
-    input logic          [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0]            minwait_timer,
-    input logic          [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0]            maxwait_timer,
-    input hold_time_t                                                      good_run,
-    input logic                                                            all_good,
-    input hold_time_t    [                       NUM_PAIRS-1:0]            fail_run,
-    input logic          [                       NUM_PAIRS-1:0]            pair_failing,
-    input hold_time_t                                                      far_end_run,
-    input logic                                                            all_far_end,
-    input hold_time_t    [                       NUM_PAIRS-1:0]            active_run
+    input logic clk,
+    input logic rst_n,
+    input phase_e phs_seq_phase,
+    input role_e phs_seq_role,
+    input logic top_seq_training,
+    input slicer_error_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_error,
+    input soft_symbol_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual,
+    input pam_code_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision,
+    input adc_sample_t [NUM_PAIRS-1:0][LANES:0] pair_seq_regressor,
+    input adc_sample_t [NUM_PAIRS-1:0][LANES-1:0] adc_seq_sample,
+    input seq_config_t reg_seq_config,
+    input logic reg_seq_retrain,
+    input adapt_ctrl_t [NUM_PAIRS-1:0] seq_pair_adapt_ctrl,
+    input logic [ADAPT_UNITS-1:0] seq_pair_reinit,
+    input logic [NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit,
+    input timing_mode_e seq_tr_mode,
+    input logic seq_tr_reinit,
+    input agc_mode_e seq_agc_mode,
+    input logic seq_agc_reinit,
+    input logic seq_ctl_loc_rcvr_status,
+    input pair_average_t [NUM_PAIRS-1:0] seq_reg_average,
+    input seq_status_t seq_reg_status,
+    input logic seq_reg_retrain,
+    input logic seq_reg_maxwait,
+    input logic [NUM_PAIRS-1:0] seq_reg_overload,
+    input logic schedule_restart,
+    input logic status_force,
+    input logic status_hold,
+    input step_ctrl_t step_ctrl,
+    input logic [NUM_PAIRS-1:0] overloaded,
+    input logic minwait_elapsed,
+    input logic [NUM_PAIRS-1:0] fail_held,
+    input logic [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0] step_timer,
+    input logic step_advance,
+    input logic [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0] minwait_timer,
+    input logic [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0] maxwait_timer,
+    input hold_time_t good_run,
+    input logic all_good,
+    input hold_time_t [NUM_PAIRS-1:0] fail_run,
+    input logic [NUM_PAIRS-1:0] pair_failing,
+    input hold_time_t far_end_run,
+    input logic all_far_end,
+    input hold_time_t [NUM_PAIRS-1:0] active_run,
+    input logic [NUM_PAIRS-1:0] negated,
+    input hold_time_t [NUM_PAIRS-1:0] negated_run
 );
 
   localparam int TIMER_W = STEP_DURATION_W + TIMER_TICK_SHIFT;
@@ -61,6 +65,7 @@ module bgt_seq_checker
   localparam hold_time_t RUN_MAX = '1;
   localparam adc_sample_t RAIL_LOW = adc_sample_t'(1 << (ADC_W - 1));
   localparam adc_sample_t RAIL_HIGH = ~RAIL_LOW;
+  localparam longint POLARITY_BOUND = longint'(CODE_MAX) * (longint'(1) << ADC_W) << POLARITY_FRAC;
 
   typedef int unsigned count_t;
 
@@ -73,6 +78,9 @@ module bgt_seq_checker
   logic [NUM_PAIRS-1:0][KINDS-1:0] average_in_range;
   logic [NUM_PAIRS-1:0][KINDS-1:0][AVERAGE_W-1:0] average_held;
   logic [NUM_PAIRS-1:0] average_enable;
+  longint polarity_held[NUM_PAIRS];
+  logic [NUM_PAIRS-1:0][POLARITY_W-1:0] polarity_expected;
+  logic [NUM_PAIRS-1:0] polarity_in_range;
   phase_e phase_previous;
   logic phase_change;
   logic idle_entry;
@@ -90,6 +98,8 @@ module bgt_seq_checker
   logic [NUM_PAIRS-1:0] failing_expected;
   logic [NUM_PAIRS-1:0] far_end_expected;
   logic all_good_expected;
+  logic counted_holdoff;
+  logic good_pause_expected;
   logic all_far_end_expected;
   count_t good_count;
   count_t far_end_count;
@@ -98,6 +108,10 @@ module bgt_seq_checker
   logic good_fire_expected;
   logic far_end_fire_expected;
   logic [NUM_PAIRS-1:0] fail_fire_expected;
+  logic [NUM_PAIRS-1:0] negative_expected;
+  logic [NUM_PAIRS-1:0] negated_expected;
+  logic [NUM_PAIRS-1:0] negated_restart_expected;
+  count_t negated_count[NUM_PAIRS];
   logic [NUM_PAIRS-1:0] overloaded_expected;
   count_t minwait_count;
   logic minwait_expected;
@@ -205,6 +219,24 @@ module bgt_seq_checker
     end
   end
 
+  // Form the polarity averages of the next cycle from a[m] times x[m] + x[m + 1]
+  always_comb begin
+    longint weighted;
+    longint value;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      polarity_held[p] = longint'($signed(seq_reg_average[p].polarity));
+      value = polarity_held[p];
+      polarity_in_range[p] = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        weighted = longint'(pair_seq_decision[p][l])
+            * (longint'(pair_seq_regressor[p][l]) + longint'(pair_seq_regressor[p][l+1]));
+        value = average_step(value, weighted * 256, POLARITY_SHIFT);
+        polarity_in_range[p] &= (value >= -POLARITY_BOUND) && (value <= POLARITY_BOUND);
+      end
+      polarity_expected[p] = POLARITY_W'(value);
+    end
+  end
+
   // Track the phase changes and the restarts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,19 +274,27 @@ module bgt_seq_checker
       overloaded_expected[p] =
           run_fires(seq_reg_status.holdoff[p], 1'b0, active_count[p], reg_seq_config.overload_fail);
       good_expected[p] = (seq_reg_average[p].signal >= threshold.signal)
-          && (seq_reg_average[p].mse < threshold.mse_ok) && !seq_reg_status.holdoff[p];
+          && (seq_reg_average[p].mse < threshold.mse_ok) && (polarity_held[p] > 0);
       failing_expected[p] = (seq_reg_average[p].mse > threshold.mse_fail)
-          || (seq_reg_average[p].signal < threshold.signal) || overloaded_expected[p];
+          || (seq_reg_average[p].signal < threshold.signal) || (polarity_held[p] < 0)
+          || overloaded_expected[p];
       far_end_expected[p] = (seq_reg_average[p].residual >= reg_seq_config.far_end_level);
       fail_fire_expected[p] = reg_seq_config.status_pairs[p] &&
           run_fires(failing_expected[p], hold_expected, fail_count[p], reg_seq_config.fail_hold);
+      negative_expected[p] = (polarity_held[p] < 0);
+      negated_expected[p] = !reg_seq_config.software && run_fires(
+          negative_expected[p], hold_expected, negated_count[p], reg_seq_config.fail_hold);
+      negated_restart_expected[p] = run_restart_expected || reg_seq_config.software
+          || negated_expected[p];
       if (reg_seq_config.status_pairs[p]) begin
         all_good_expected &= good_expected[p];
         all_far_end_expected &= far_end_expected[p];
       end
     end
+    counted_holdoff = (seq_reg_status.holdoff & reg_seq_config.status_pairs) != '0;
+    good_pause_expected = hold_expected || counted_holdoff;
     good_fire_expected =
-        run_fires(all_good_expected, hold_expected, good_count, reg_seq_config.ok_hold);
+        run_fires(all_good_expected, good_pause_expected, good_count, reg_seq_config.ok_hold);
     far_end_fire_expected =
         run_fires(all_far_end_expected, 1'b0, far_end_count, reg_seq_config.far_end_hold);
   end
@@ -265,11 +305,14 @@ module bgt_seq_checker
       good_count <= 0;
       far_end_count <= 0;
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        fail_count[p]   <= 0;
-        active_count[p] <= 0;
+        fail_count[p]    <= 0;
+        active_count[p]  <= 0;
+        negated_count[p] <= 0;
       end
     end else begin
-      good_count <= run_next(run_restart_expected, hold_expected, all_good_expected, good_count);
+      good_count <= run_next(
+          run_restart_expected, good_pause_expected, all_good_expected, good_count
+      );
       far_end_count <= run_next(!step_ctrl.exit_far_end, 1'b0, all_far_end_expected, far_end_count);
       for (int p = 0; p < NUM_PAIRS; p++) begin
         fail_count[p] <= run_next(
@@ -277,6 +320,9 @@ module bgt_seq_checker
         );
         active_count[p] <= run_next(
             !seq_reg_status.holdoff[p], 1'b0, seq_reg_status.holdoff[p], active_count[p]
+        );
+        negated_count[p] <= run_next(
+            negated_restart_expected[p], hold_expected, negative_expected[p], negated_count[p]
         );
       end
     end
@@ -379,20 +425,42 @@ module bgt_seq_checker
       a_average_in_range :
       assert property (average_enable[p] |-> average_in_range[p][k]);
 
+      // The negated-pair rule restarts A_mse alone of the three
+      localparam bit PAIR_RESTARTS = (k == KIND_MSE);
+
       a_average_update :
-      assert property (average_enable[p] && !average_restart_expected |=> average_held[p][k] == $past(
+      assert property (average_enable[p] && !average_restart_expected
+          && !(PAIR_RESTARTS && negated[p]) |=> average_held[p][k] == $past(
           average_expected[p][k]
       ));
 
       a_average_hold :
-      assert property (!average_enable[p] && !average_restart_expected |=> $stable(
+      assert property (!average_enable[p] && !average_restart_expected
+          && !(PAIR_RESTARTS && negated[p]) |=> $stable(
           average_held[p][k]
       ));
     end
 
     a_average_clear :
     assert property (average_restart_expected |=> seq_reg_average[p].mse == AVERAGE_MAX
-        && seq_reg_average[p].signal == '0 && seq_reg_average[p].residual == '0);
+        && seq_reg_average[p].signal == '0 && seq_reg_average[p].residual == '0
+        && seq_reg_average[p].polarity == '0);
+
+    // Keep the polarity average within the range of the scaled product, and update and hold it
+    // as the squared averages
+    a_polarity_in_range :
+    assert property (average_enable[p] |-> polarity_in_range[p]);
+
+    a_polarity_update :
+    assert property (average_enable[p] && !average_restart_expected && !negated[p] |=>
+        seq_reg_average[p].polarity == $past(
+        polarity_expected[p]
+    ));
+
+    a_polarity_hold :
+    assert property (!average_enable[p] && !average_restart_expected && !negated[p] |=> $stable(
+        seq_reg_average[p].polarity
+    ));
 
     // Never wrap the run counters
     a_fail_run_saturates :
@@ -409,6 +477,40 @@ module bgt_seq_checker
     // Mark a pair overloaded by its own run
     a_overloaded :
     assert property (overloaded[p] == overloaded_expected[p]);
+
+    // Fire the negated-pair rule on its own run, counted pair or not
+    a_negated_rule :
+    assert property (negated[p] == negated_expected[p]);
+
+    a_negated_run :
+    assert property (count_t'(negated_run[p]) == ((negated_count[p] < count_t'(RUN_MAX)) ?
+        negated_count[p] : count_t'(RUN_MAX)));
+
+    a_negated_run_saturates :
+    assert property (negated_run[p] == RUN_MAX |=> negated_run[p] == RUN_MAX || $past(
+        status_force || schedule_restart || phs_seq_phase == PHASE_IDLE || status_hold
+        || reg_seq_config.software || negated[p] || !negative_expected[p]
+    ));
+
+    // Reinitialize the pair's unfrozen FFE, DFE and gain trim, and never its cancellers
+    a_negated_reinit :
+    assert property (seq_pair_own_reinit[p] == (negated[p] ?
+        EQUALIZER_UNITS & ~reg_seq_config.freeze : '0));
+
+    a_negated_cancellers :
+    assert property ((seq_pair_own_reinit[p] & CANCEL_UNITS) == '0);
+
+    // Restart the pair's A_pol and A_mse, with the same values as every average
+    a_negated_restart :
+    assert property (negated[p] |=> seq_reg_average[p].polarity == '0
+        && seq_reg_average[p].mse == AVERAGE_MAX);
+
+    // Leave the rule alone in software mode
+    a_negated_software :
+    assert property (reg_seq_config.software |-> !negated[p] && seq_pair_own_reinit[p] == '0);
+
+    a_negated_software_restart :
+    assert property (reg_seq_config.software |=> negated_run[p] == '0);
   end
 
   for (genvar u = 0; u < ADAPT_UNITS; u++) begin : g_unit
@@ -570,6 +672,13 @@ module bgt_seq_checker
       !maxwait_counting || expiry_expected
   ));
 
+  // Pause the good run while a counted pair is held off, and never qualify then
+  a_good_run_pause :
+  assert property (counted_holdoff && !run_restart_expected |=> good_run == $past(good_run));
+
+  a_holdoff_no_rise :
+  assert property (!seq_ctl_loc_rcvr_status && counted_holdoff |=> !seq_ctl_loc_rcvr_status);
+
   a_good_run_saturates :
   assert property (good_run == RUN_MAX |=> good_run == RUN_MAX || $past(
       status_force || schedule_restart || phs_seq_phase == PHASE_IDLE || status_hold || !all_good
@@ -602,11 +711,13 @@ bind bgt_seq bgt_seq_checker u_seq_checker (
     .pair_seq_error         (pair_seq_error),
     .pair_seq_residual      (pair_seq_residual),
     .pair_seq_decision      (pair_seq_decision),
+    .pair_seq_regressor     (pair_seq_regressor),
     .adc_seq_sample         (adc_seq_sample),
     .reg_seq_config         (reg_seq_config),
     .reg_seq_retrain        (reg_seq_retrain),
     .seq_pair_adapt_ctrl    (seq_pair_adapt_ctrl),
     .seq_pair_reinit        (seq_pair_reinit),
+    .seq_pair_own_reinit    (seq_pair_own_reinit),
     .seq_tr_mode            (seq_tr_mode),
     .seq_tr_reinit          (seq_tr_reinit),
     .seq_agc_mode           (seq_agc_mode),
@@ -634,5 +745,7 @@ bind bgt_seq bgt_seq_checker u_seq_checker (
     .pair_failing           (u_status.pair_failing),
     .far_end_run            (u_status.u_far_end_run.run_count),
     .all_far_end            (u_status.all_far_end),
-    .active_run             (u_overload.u_active_run.run_count)
+    .active_run             (u_overload.u_active_run.run_count),
+    .negated                (sts_seq_negated),
+    .negated_run            (u_status.u_negated_run.run_count)
 );

@@ -52,6 +52,7 @@ module bgt_top
 
   adapt_ctrl_t [NUM_PAIRS-1:0] seq_pair_adapt_ctrl;
   logic [ADAPT_UNITS-1:0] seq_pair_reinit;
+  logic [NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit;
   timing_mode_e seq_tr_mode;
   logic seq_tr_reinit;
   agc_mode_e seq_agc_mode;
@@ -82,6 +83,7 @@ module bgt_top
   slicer_error_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_error;
   soft_symbol_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_residual;
   pam_code_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision;
+  adc_sample_t [NUM_PAIRS-1:0][LANES:0] pair_seq_regressor;
   dfe_tap_t [NUM_PAIRS-1:0] pair_tr_first_tap;
   ffe_tap_t [NUM_PAIRS-1:0] pair_tr_precursor_tap;
   ffe_tap_t [NUM_PAIRS-1:0] pair_tr_postcursor_tap;
@@ -179,12 +181,14 @@ module bgt_top
       .pair_seq_error         (pair_seq_error),
       .pair_seq_residual      (pair_seq_residual),
       .pair_seq_decision      (pair_seq_decision),
+      .pair_seq_regressor     (pair_seq_regressor),
       .adc_seq_sample         (adc_dsp_sample),
       .reg_seq_config         (reg_seq_config),
       .reg_seq_sched          (reg_seq_sched),
       .reg_seq_retrain        (reg_seq_retrain),
       .seq_pair_adapt_ctrl    (seq_pair_adapt_ctrl),
       .seq_pair_reinit        (seq_pair_reinit),
+      .seq_pair_own_reinit    (seq_pair_own_reinit),
       .seq_tr_mode            (seq_tr_mode),
       .seq_tr_reinit          (seq_tr_reinit),
       .seq_agc_mode           (seq_agc_mode),
@@ -270,6 +274,7 @@ module bgt_top
         .reg_pair_coef_init    (reg_pair_coef_init),
         .seq_pair_adapt_ctrl   (seq_pair_adapt_ctrl[pair]),
         .seq_pair_reinit       (seq_pair_reinit),
+        .seq_pair_own_reinit   (seq_pair_own_reinit[pair]),
         .agc_pair_gain_step    (top_pair_gain_step),
         .txh_nx_hist           (txh_nx_hist[pair]),
         .txh_cancel_hist       (txh_cancel_hist[pair]),
@@ -279,6 +284,7 @@ module bgt_top
         .pair_seq_error        (pair_seq_error[pair]),
         .pair_seq_residual     (pair_seq_residual[pair]),
         .pair_seq_decision     (pair_seq_decision[pair]),
+        .pair_seq_regressor    (pair_seq_regressor[pair]),
         .pair_tr_first_tap     (pair_tr_first_tap[pair]),
         .pair_tr_precursor_tap (pair_tr_precursor_tap[pair]),
         .pair_tr_postcursor_tap(pair_tr_postcursor_tap[pair]),
