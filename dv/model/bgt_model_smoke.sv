@@ -5,7 +5,7 @@ module bgt_model_smoke;
   import bgt_pkg::*;
   import bgt_model_pkg::*;
 
-  localparam int SCRIPT_CYCLES = 148;
+  localparam int SCRIPT_CYCLES = 152;
   localparam int NO_FAULT = -1;
   localparam int unsigned SOFTWARE = 32'h8000_0000;
 
@@ -74,10 +74,12 @@ module bgt_model_smoke;
     expect_value("rnde(-3, 0)", -3, int'(rnde(-3, 0)));
   endtask
 
-  // Load a gain trim of 1.0 on every pair, so that one ADC LSB is one soft LSB
+  // Load a gain trim of 1.0 and FFE tap 3 of 0 on every pair, so that one ADC LSB is one soft LSB
   function automatic void unity_gain(bgt_ref_model model);
-    for (int pair = 0; pair < NUM_PAIRS; pair++)
-    model.load_coef(0, COEF_UNIT_GAIN, pair, 0, 0, 65536);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      model.load_coef(0, COEF_UNIT_GAIN, pair, 0, 0, 65536);
+      model.load_coef(0, COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1, 0);
+    end
   endfunction
 
   // Run the model with hand-computed stimulus and compare chosen nodes
@@ -415,6 +417,10 @@ module bgt_model_smoke;
     far_end_cases();
     gate_cases();
     gate_register_cases();
+    pre_tap_cases();
+    polarity_cases();
+    polarity_status_cases();
+    holdoff_pause_cases();
     scoreboard_cases();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

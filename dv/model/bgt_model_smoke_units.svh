@@ -94,6 +94,8 @@ task automatic status_cases();
   int unsigned mse_early;
 
   $display("smoke: status cases");
+  model.set_register(0, ADDR_STEP_CTRL + 8 * 15, 'h0000_2000);
+  model.set_register(0, ADDR_FFE_PRE_INIT, 0);
   model.set_register(0, ADDR_SIGNAL_PAM5, 0);
   model.set_register(0, ADDR_MSE_OK_PAM5, 'h7FFF_FFFF);
   model.set_register(0, ADDR_MSE_FAIL_PAM5, 'h7FFF_FFFF);
@@ -103,6 +105,9 @@ task automatic status_cases();
   model.set_register(0, ADDR_FFE_MAIN_INIT, 'h3_0000);
   model.set_register(0, ADDR_GAIN_INIT, 'h8000);
   model.load_coef(10, COEF_UNIT_ECHO, 1, 0, 5, 1000);
+  for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+    model.load_coef(0, COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1, 0);
+  end
   phases = '{
       phase_from(0, PHASE_IDLE),
       phase_from(2, PHASE_DATA),
@@ -110,7 +115,12 @@ task automatic status_cases();
       phase_from(600, PHASE_DATA),
       phase_from(620, PHASE_IDLE)
   };
-  events = '{port_event(540, 1, 0, 511), port_event(550, 1, 1, -512)};
+
+  // Drive 400 on every pair so that A_pol is positive, with step 15 adapting nothing
+  // The decisions are constant, so the detector sums stay 0 and the timing checks hold.
+  constant_input(events, '{default: '{default: 400}}, 625);
+  events.push_back(port_event(540, 1, 0, 511));
+  events.push_back(port_event(550, 1, 1, -512));
 
   // OK once minwait has elapsed in cycle 259
   drive(model, phases, events, 258);
@@ -258,6 +268,7 @@ function automatic void load_every_unit(bgt_ref_model model);
   model.load_coef(10, COEF_UNIT_ECHO, 2, 0, 3, 5000);
   model.load_coef(10, COEF_UNIT_NEXT, 2, 1, 4, 6000);
   model.load_coef(10, COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1, 640);
+  model.load_coef(10, COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1, 700);
   model.load_coef(10, COEF_UNIT_DFE, 2, 0, 7, 2000);
   model.load_coef(10, COEF_UNIT_GAIN, 2, 0, 0, 65536);
 endfunction
@@ -266,7 +277,8 @@ endfunction
 function automatic int loaded_units(bgt_ref_model model);
   return int'(model.coef_value(COEF_UNIT_ECHO, 2, 0, 3) == 5000) << ADAPT_ECHO |
       int'(model.coef_value(COEF_UNIT_NEXT, 2, 1, 4) == 6000) << ADAPT_NEXT |
-      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 640) << ADAPT_FFE |
+      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 640 &&
+           model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1) == 700) << ADAPT_FFE |
       int'(model.coef_value(COEF_UNIT_DFE, 2, 0, 7) == 2000) << ADAPT_DFE |
       int'(model.coef_value(COEF_UNIT_GAIN, 2, 0, 0) == 65536) << ADAPT_GAIN;
 endfunction
@@ -275,7 +287,8 @@ endfunction
 function automatic int initial_units(bgt_ref_model model);
   return int'(model.coef_value(COEF_UNIT_ECHO, 2, 0, 3) == 0) << ADAPT_ECHO |
       int'(model.coef_value(COEF_UNIT_NEXT, 2, 1, 4) == 0) << ADAPT_NEXT |
-      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 0) << ADAPT_FFE |
+      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 0 &&
+           model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1) == 327680) << ADAPT_FFE |
       int'(model.coef_value(COEF_UNIT_DFE, 2, 0, 7) == 0) << ADAPT_DFE |
       int'(model.coef_value(COEF_UNIT_GAIN, 2, 0, 0) == 196608) << ADAPT_GAIN;
 endfunction
@@ -1210,4 +1223,262 @@ task automatic gate_register_cases();
   model.write_register(1, ADDR_MSE_GATE, 'h8000_0001);
   expect_value("MSE_GATE after a write of 0x8000_0001", 1, int'(read_at(
                model, phases, events, 2, ADDR_MSE_GATE)));
+endtask
+
+// FFE tap 3 at reset, FFE_PRE_INIT and its use by every reinitialization
+task automatic pre_tap_cases();
+  bgt_ref_model model = new();
+  bgt_ref_model frozen = new();
+  bgt_ref_model adapting = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: FFE tap 3 cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA), phase_from(60, PHASE_IDLE)};
+  events = '{};
+
+  // Register map entry and the reset taps
+  expect_value("FFE_PRE_INIT in the map", 1, int'(register_in_map(ADDR_FFE_PRE_INIT)));
+  expect_value("FFE_PRE_INIT writable", 0, int'(register_read_only(ADDR_FFE_PRE_INIT)));
+  expect_value("FFE_PRE_INIT reset value", 'h0005_0000, int'(read_at(
+               model, phases, events, 0, ADDR_FFE_PRE_INIT)));
+  for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+    expect_value($sformatf("FFE tap 3 of pair %0d after reset", pair), 327680, model.coef_value(
+                 COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1));
+  end
+  expect_value("FFE tap 2 after reset", 0, model.coef_value(COEF_UNIT_FFE, 1, 0, FFE_CURSOR - 2));
+  expect_value("FFE main tap after reset", 262144, model.coef_value(COEF_UNIT_FFE, 1, 0, FFE_CURSOR
+               ));
+
+  // Writes in range, clamped at both ends and with the upper bits set
+  model.write_register(0, ADDR_FFE_PRE_INIT, 'h000A_0000);
+  expect_value("FFE_PRE_INIT after 0x000A0000", 'h000A_0000, int'(read_at(
+               model, phases, events, 1, ADDR_FFE_PRE_INIT)));
+  model.write_register(1, ADDR_FFE_PRE_INIT, 'h0008_0000);
+  expect_value("FFE_PRE_INIT clamped to -524255", 'h0008_0021, int'(read_at(
+               model, phases, events, 2, ADDR_FFE_PRE_INIT)));
+  model.write_register(2, ADDR_FFE_PRE_INIT, 'h0007_FFFF);
+  expect_value("FFE_PRE_INIT clamped to 524255", 'h0007_FFDF, int'(read_at(
+               model, phases, events, 3, ADDR_FFE_PRE_INIT)));
+  model.write_register(3, ADDR_FFE_PRE_INIT, 'hFFFF_FFFF);
+  expect_value("FFE_PRE_INIT after all ones", 'h000F_FFFF, int'(read_at(
+               model, phases, events, 4, ADDR_FFE_PRE_INIT)));
+  model.write_register(4, ADDR_FFE_PRE_INIT, 'h000A_0000);
+
+  // RETRAIN written in cycle 10 sets tap 3 of every pair to -393216 at the end of cycle 11
+  model.write_register(10, ADDR_RETRAIN, 1);
+  drive(model, phases, events, 10);
+  expect_value("FFE tap 3 before the RETRAIN", 327680, model.coef_value(
+               COEF_UNIT_FFE, 3, 0, FFE_CURSOR - 1));
+  drive(model, phases, events, 11);
+  for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+    expect_value($sformatf("FFE tap 3 of pair %0d after the RETRAIN", pair), -393216,
+                 model.coef_value(COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1));
+  end
+
+  // Cold restart at the end of cycle 61 with FFE_PRE_INIT clamped to 524255 from cycle 31
+  model.write_register(30, ADDR_FFE_PRE_INIT, 'h0007_FFFF);
+  model.load_coef(40, COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1, 1000);
+  drive(model, phases, events, 60);
+  expect_value("FFE tap 3 loaded before IDLE", 1000, model.coef_value(
+               COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1));
+  drive(model, phases, events, 61);
+  expect_value("FFE tap 3 after the cold restart", 524255, model.coef_value(
+               COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1));
+
+  // A frozen FFE keeps tap 3 over a RETRAIN
+  frozen.set_register(0, ADDR_FREEZE, 1 << ADAPT_FFE);
+  frozen.set_register(0, ADDR_FFE_PRE_INIT, 'h0001_0000);
+  frozen.write_register(10, ADDR_RETRAIN, 1);
+  drive(frozen, phases, events, 20);
+  expect_value("frozen FFE tap 3 after a RETRAIN", 327680, frozen.coef_value(
+               COEF_UNIT_FFE, 0, 0, FFE_CURSOR - 1));
+
+  // FFE step 4 from the reset taps: y0[0] = rnd(300 + 1.25 * 201) = 551, e0[0] = 39, e0[1] = -55
+  adapting.load_coef(0, COEF_UNIT_GAIN, 0, 0, 0, 65536);
+  adapting.set_slicer_mode(0, int'(SLICER_PAM5));
+  adapting.set_adapt_ctrl(0, SOFTWARE | (1 << ADAPT_FFE));
+  adapting.set_adapt_step(0, step_field(ADAPT_FFE, 4));
+  events = '{port_event(0, 0, 0, 300), port_event(0, 0, 1, 201)};
+  step_model(adapting, events, 9);
+  expect_value("e0[0] with the reset tap 3", 39, adapting.slicer_error(0, 0));
+  expect_value("e0[1] with the reset tap 3", -55, adapting.slicer_error(0, 1));
+  expect_value("C0[3] from 327680 by rnde(39 * 201, 4)", 327190, adapting.coef_value(
+               COEF_UNIT_FFE, 0, 0, FFE_CURSOR - 1));
+  expect_value("C0[5] by rnde(-55 * 300, 4)", 1031, adapting.coef_value(
+               COEF_UNIT_FFE, 0, 0, FFE_CURSOR + 1));
+  expect_value("C0[4] main tap kept", 262144, adapting.coef_value(COEF_UNIT_FFE, 0, 0, FFE_CURSOR));
+endtask
+
+// Symbols 40 to 43 of pairs 0 to 2 at unity gain with the main tap alone, pair 1 negated
+function automatic void polarity_input(ref port_event_t events[$]);
+  for (int pair = 0; pair < 3; pair++) begin
+    events.push_back(port_event(20, pair, 0, 300));
+    events.push_back(port_event(20, pair, 1, 100));
+    events.push_back(port_event(21, pair, 0, -200));
+  end
+endfunction
+
+// A_pol from v[m] = a[m] * (x[m] + x[m+1]), its hold, restart and IDLE wait
+task automatic polarity_cases();
+  bgt_ref_model model = new();
+  bgt_ref_model idle = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: polarity average cases");
+  expect_value("POLARITY[3] in the map", 1, int'(register_in_map(ADDR_POLARITY + 12)));
+  expect_value("POLARITY[0] read-only", 1, int'(register_read_only(ADDR_POLARITY)));
+  unity_gain(model);
+  model.set_register(0, ADDR_ADAPT_CTRL, SOFTWARE);
+  model.load_coef(0, COEF_UNIT_FFE, 1, 0, FFE_CURSOR, -262144);
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA), phase_from(60, PHASE_SILENT)};
+  events = '{};
+  polarity_input(events);
+  events.push_back(port_event(23, 2, 1, 511));
+
+  // Pair 0: v = 400, 0 in cycle 29 and 200, 0 in cycle 30. Pair 1 negated: v = -400, 0, then
+  // -200, 0, read sign-extended. Pair 2 held off in cycles 30 to 44 by its rail sample of cycle 23.
+  expect_value("POLARITY[0] before symbol 40", 0, int'(read_at(
+               model, phases, events, 29, ADDR_POLARITY)));
+  expect_value("POLARITY[0] after symbols 40 and 41", 398, int'(read_at(
+               model, phases, events, 30, ADDR_POLARITY)));
+  expect_value("POLARITY[1] after symbols 40 and 41", 'hFFFF_FE71, int'(read_at(
+               model, phases, events, 30, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[2] in the first held-off cycle", 398, int'(read_at(
+               model, phases, events, 30, ADDR_POLARITY + 8)));
+  expect_value("POLARITY[0] after symbols 42 and 43", 593, int'(read_at(
+               model, phases, events, 31, ADDR_POLARITY)));
+  expect_value("POLARITY[1] after symbols 42 and 43", 'hFFFF_FDAC, int'(read_at(
+               model, phases, events, 31, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[0] after two zero symbols", 587, int'(read_at(
+               model, phases, events, 32, ADDR_POLARITY)));
+  expect_value("POLARITY[1] after two zero symbols", 'hFFFF_FDB0, int'(read_at(
+               model, phases, events, 32, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[2] after the last held-off cycle", 398, int'(read_at(
+               model, phases, events, 45, ADDR_POLARITY + 8)));
+  expect_value("POLARITY[2] after the hold-off", 394, int'(read_at(
+               model, phases, events, 46, ADDR_POLARITY + 8)));
+
+  // Restart at the end of the first SILENT cycle 61
+  expect_value("POLARITY[0] in the first SILENT cycle", 446, int'(read_at(
+               model, phases, events, 61, ADDR_POLARITY)));
+  expect_value("POLARITY[0] after the restart", 0, int'(read_at(
+               model, phases, events, 62, ADDR_POLARITY)));
+
+  // No update in IDLE
+  unity_gain(idle);
+  idle.set_register(0, ADDR_ADAPT_CTRL, SOFTWARE);
+  phases = '{phase_from(0, PHASE_IDLE)};
+  expect_value("POLARITY[0] in IDLE", 0, int'(read_at(idle, phases, events, 40, ADDR_POLARITY)));
+endtask
+
+// Status registers for the polarity rules: thresholds that every pair meets, short holds
+function automatic void polarity_status(bgt_ref_model model, int status_pairs, int ok_hold);
+  model.set_register(0, ADDR_ADAPT_CTRL, SOFTWARE);
+  model.set_register(0, ADDR_AVERAGE, 'h00F0_088A | (status_pairs << 16));
+  model.set_register(0, ADDR_SIGNAL_PAM5, 0);
+  model.set_register(0, ADDR_MSE_OK_PAM5, 'h7FFF_FFFF);
+  model.set_register(0, ADDR_MSE_FAIL_PAM5, 'h7FFF_FFFF);
+  model.set_register(0, ADDR_STATUS_HOLD, 'h0008_0000 | ok_hold);
+  model.set_register(0, ADDR_TIMERS, 'h0400_0000);
+endfunction
+
+// A pair whose decisions turn negative fails, a pair with A_pol 0 is neither good nor failing
+task automatic polarity_status_cases();
+  bgt_ref_model negated = new();
+  bgt_ref_model joined = new();
+  bgt_ref_model silent = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  int words[NUM_PAIRS][LANES] = '{'{400, 400}, '{400, 400}, '{0, 0}, '{0, 0}};
+
+  $display("smoke: polarity status cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  constant_input(events, words, 320);
+
+  // Pairs 0 and 1 at 400 decide +2, so v = 1600 and OK comes 8 cycles after cycle 9
+  polarity_status(negated, 'h3, 8);
+  negated.load_coef(100, COEF_UNIT_FFE, 1, 0, FFE_CURSOR, -262144);
+  negated.load_coef(100, COEF_UNIT_FFE, 1, 0, FFE_CURSOR - 1, 0);
+  drive(negated, phases, events, 16);
+  expect_value("status held in cycle 17", 0, int'(negated.loc_rcvr_status()));
+  drive(negated, phases, events, 17);
+  expect_value("status held in cycle 18", 1, int'(negated.loc_rcvr_status()));
+
+  // Pair 1 negated from symbol 194: v = -1600 from cycle 106, A_pol negative from cycle 161
+  expect_value("POLARITY[1] before the negated symbols", 217839, int'(read_at(
+               negated, phases, events, 106, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[1] in cycle 160", 1498, int'(read_at(
+               negated, phases, events, 160, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[1] in cycle 161", -1708, int'(read_at(
+               negated, phases, events, 161, ADDR_POLARITY + 4)));
+  drive(negated, phases, events, 167);
+  expect_value("status held in cycle 168", 1, int'(negated.loc_rcvr_status()));
+  drive(negated, phases, events, 168);
+  expect_value("status dropped after 8 failing cycles", 0, int'(negated.loc_rcvr_status()));
+  expect_value("CNT_RETRAIN read in cycle 170", 1, int'(read_at(
+               negated, phases, events, 170, ADDR_CNT_RETRAIN)));
+  drive(negated, phases, events, 300);
+  expect_value("status with pair 1 negative", 0, int'(negated.loc_rcvr_status()));
+
+  // Pair 2 with zero input joins STATUS_PAIRS in cycle 50: not failing, so the status stays OK
+  polarity_status(joined, 'h1, 8);
+  joined.set_register(50, ADDR_AVERAGE, 'h00F5_088A);
+  drive(joined, phases, events, 17);
+  expect_value("status held in cycle 18, pair 0 counted", 1, int'(joined.loc_rcvr_status()));
+  drive(joined, phases, events, 120);
+  expect_value("status with pair 2 at A_pol 0 counted", 1, int'(joined.loc_rcvr_status()));
+  expect_value("POLARITY[2] with zero input", 0, int'(read_at(
+               joined, phases, events, 121, ADDR_POLARITY + 8)));
+
+  // Counted from the start, pair 2 is never good
+  polarity_status(silent, 'h5, 8);
+  drive(silent, phases, events, 120);
+  expect_value("status with pair 2 at A_pol 0 counted from reset", 0,
+               int'(silent.loc_rcvr_status()));
+endtask
+
+// The good run pauses over the hold-off of a counted pair
+task automatic holdoff_pause_cases();
+  bgt_ref_model plain = new();
+  bgt_ref_model paused = new();
+  bgt_ref_model outside = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  port_event_t rail_events[$];
+  int held;
+
+  $display("smoke: hold-off pause cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  constant_input(events, '{default: '{default: 400}}, 120);
+  rail_events = events;
+  rail_events.push_back(port_event(20, 1, 0, 511));
+
+  // Every pair good from cycle 10 with OK_HOLD 40: OK at the end of cycle 49
+  polarity_status(plain, 'hF, 40);
+  drive(plain, phases, events, 48);
+  expect_value("status held in cycle 49 without a rail sample", 0, int'(plain.loc_rcvr_status()));
+  drive(plain, phases, events, 49);
+  expect_value("status held in cycle 50 without a rail sample", 1, int'(plain.loc_rcvr_status()));
+
+  // A rail sample of pair 1 in cycle 20 holds it off in cycles 27 to 41: OK 15 cycles later
+  polarity_status(paused, 'hF, 40);
+  expect_value("HOLDOFF read in cycle 27", 2, int'(read_at(
+               paused, phases, rail_events, 27, ADDR_STATUS) >> 12) & 'hF);
+  held = int'(read_at(paused, phases, rail_events, 27, ADDR_POLARITY + 4));
+  expect_value("POLARITY[1] held through the hold-off", held, int'(read_at(
+               paused, phases, rail_events, 42, ADDR_POLARITY + 4)));
+  drive(paused, phases, rail_events, 49);
+  expect_value("status held in cycle 50 with the run paused", 0, int'(paused.loc_rcvr_status()));
+  drive(paused, phases, rail_events, 63);
+  expect_value("status held in cycle 64 with the run paused", 0, int'(paused.loc_rcvr_status()));
+  drive(paused, phases, rail_events, 64);
+  expect_value("status held in cycle 65 with the run paused", 1, int'(paused.loc_rcvr_status()));
+
+  // The same rail sample on a pair outside STATUS_PAIRS does not pause the run
+  polarity_status(outside, 'hD, 40);
+  drive(outside, phases, rail_events, 49);
+  expect_value("status held in cycle 50, held-off pair not counted", 1,
+               int'(outside.loc_rcvr_status()));
 endtask

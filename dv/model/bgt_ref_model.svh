@@ -200,6 +200,7 @@ class bgt_ref_model extends bgt_ref_datapath;
       ADDR_MSE:      return unsigned'(int'(seq.average_mse[pair]));
       ADDR_SIGNAL:   return unsigned'(int'(seq.average_signal[pair]));
       ADDR_RESIDUAL: return unsigned'(int'(seq.average_residual[pair]));
+      ADDR_POLARITY: return unsigned'(int'(seq.average_polarity[pair]));
       default:       ;
     endcase
     case (offset)
@@ -329,6 +330,7 @@ class bgt_ref_model extends bgt_ref_datapath;
     int error[NUM_PAIRS][LANES];
     int level[NUM_PAIRS][LANES];
     int rest[NUM_PAIRS][LANES];
+    int samples[NUM_PAIRS][LANES+1];
     int detector_residual[NUM_PAIRS][3];
     int detector_decision[NUM_PAIRS][3];
     int taps[DFE_TAPS+1];
@@ -347,6 +349,9 @@ class bgt_ref_model extends bgt_ref_datapath;
       first_tap[pair] = taps[1];
       precursor_tap[pair] = ffe_used_tap(pair, FFE_CURSOR - 1);
       postcursor_tap[pair] = ffe_used_tap(pair, FFE_CURSOR + 1);
+      for (int index = 0; index <= LANES; index++) begin
+        samples[pair][index] = adc_sample(pair, 2 * n + index);
+      end
       for (int lane = 0; lane < LANES; lane++) begin
         error[pair][lane] = slicer_error(pair, 2 * n + lane);
         level[pair][lane] = decision(pair, 2 * n + lane);
@@ -355,7 +360,7 @@ class bgt_ref_model extends bgt_ref_datapath;
     end
 
     seq.step(regs, cycle, phase_held, phase_previous, role_held, training, error, level, rest,
-             adc_in, retrain);
+             samples, adc_in, retrain);
     timing.step(regs, seq.timing_mode, training, detector_residual, detector_decision, first_tap,
                 precursor_tap, postcursor_tap, afe_load, seq.loop_reinit);
     agc.step(regs, cycle, seq.agc_mode, adc_in, afe_load, seq.loop_reinit);
@@ -378,6 +383,7 @@ class bgt_ref_model extends bgt_ref_datapath;
     int n = cycle - LMS_UPDATE_CYCLE;
     int freeze = regs.freeze_units();
     int ffe_main = regs.signed_field(ADDR_FFE_MAIN_INIT, 0, FFE_COEF_W);
+    int ffe_pre = regs.signed_field(ADDR_FFE_PRE_INIT, 0, FFE_COEF_W);
     int gain = int'(regs.field(ADDR_GAIN_INIT, 0, GAIN_COEF_W));
     bit compensate = agc.compensate && !has_unit(freeze, ADAPT_GAIN);
 
@@ -390,7 +396,7 @@ class bgt_ref_model extends bgt_ref_datapath;
       adapt_pair(pair, n, seq.adapt_units[pair], seq.adapt_residual,
                  compensate && compensation_clamped);
       if (compensate) gain_coef[pair] = compensated;
-      reinit_pair(pair, seq.reinit_units, ffe_main, gain);
+      reinit_pair(pair, seq.reinit_units, ffe_main, ffe_pre, gain);
     end
     apply_loads(cycle + 1);
   endfunction

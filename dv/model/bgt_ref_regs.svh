@@ -8,6 +8,7 @@ localparam int ADDR_AFE = 'h00C;
 localparam int ADDR_SHAPER = 'h010;
 localparam int ADDR_DESKEW = 'h014;
 localparam int ADDR_CANCEL_SHIFT = 'h018;
+localparam int ADDR_FFE_PRE_INIT = 'h01C;
 localparam int ADDR_COEF_ADDR = 'h020;
 localparam int ADDR_COEF_WDATA = 'h024;
 localparam int ADDR_COEF_RDATA = 'h028;
@@ -35,6 +36,7 @@ localparam int ADDR_CNT_OVERLOAD = 'h0B0;
 localparam int ADDR_MSE = 'h0C0;
 localparam int ADDR_SIGNAL = 'h0D0;
 localparam int ADDR_RESIDUAL = 'h0E0;
+localparam int ADDR_POLARITY = 'h0F0;
 localparam int ADDR_TIMING_GAIN = 'h100;
 localparam int ADDR_TIMING_TARGET = 'h104;
 localparam int ADDR_TIMING_SCALE = 'h108;
@@ -143,6 +145,7 @@ function automatic int unsigned register_mask(int offset);
     ADDR_CANCEL_SHIFT:      return 'h0000_FFFF;
     ADDR_COEF_ADDR:         return 'h0007_337F;
     ADDR_COEF_WDATA:        return 'h00FF_FFFF;
+    ADDR_FFE_PRE_INIT:      return 'h000F_FFFF;
     ADDR_FFE_MAIN_INIT:     return 'h000F_FFFF;
     ADDR_GAIN_INIT:         return 'h000F_FFFF;
     ADDR_ADAPT_CTRL:        return 'h8000_077F;
@@ -179,6 +182,7 @@ function automatic int unsigned register_reset(int offset);
   case (offset)
     ADDR_AFE:               return 'h0000_2000;
     ADDR_SHAPER:            return 'h0000_2060;
+    ADDR_FFE_PRE_INIT:      return 'h0005_0000;
     ADDR_FFE_MAIN_INIT:     return 'h0004_0000;
     ADDR_GAIN_INIT:         return 'h0003_0000;
     ADDR_TIMING_GAIN:       return 'h0005_9CA4;
@@ -209,7 +213,7 @@ function automatic bit register_in_map(int offset);
   if (offset >= ADDR_CNT_SLIP_FWD && offset <= ADDR_CNT_RETRAIN) return 1;
   case (offset & 'hFF0)
     ADDR_CNT_ILLEGAL_TX, ADDR_CNT_FFE_SAT, ADDR_CNT_SUM_SAT, ADDR_CNT_CLAMP, ADDR_CNT_OVERLOAD,
-        ADDR_MSE, ADDR_SIGNAL, ADDR_RESIDUAL:
+        ADDR_MSE, ADDR_SIGNAL, ADDR_RESIDUAL, ADDR_POLARITY:
     return 1;
     default: ;
   endcase
@@ -223,7 +227,7 @@ endfunction
 
 function automatic bit register_read_only(int offset);
   case (offset & 'hFF0)
-    ADDR_MSE, ADDR_SIGNAL, ADDR_RESIDUAL: return 1;
+    ADDR_MSE, ADDR_SIGNAL, ADDR_RESIDUAL, ADDR_POLARITY: return 1;
     default: ;
   endcase
   return offset == ADDR_ID || offset == ADDR_STATUS || offset == ADDR_COEF_RDATA ||
@@ -241,9 +245,9 @@ function automatic int unsigned register_store(int offset, int unsigned data);
         end
       end
     end
-    ADDR_FFE_MAIN_INIT: begin
-      longint main = longint'(signed'(value[FFE_COEF_W-1:0]));
-      value = unsigned'(coef_clamp(COEF_UNIT_FFE, main)) & 'h000F_FFFF;
+    ADDR_FFE_PRE_INIT, ADDR_FFE_MAIN_INIT: begin
+      longint tap = longint'(signed'(value[FFE_COEF_W-1:0]));
+      value = unsigned'(coef_clamp(COEF_UNIT_FFE, tap)) & 'h000F_FFFF;
     end
     ADDR_GAIN_INIT: value = unsigned'(coef_clamp(COEF_UNIT_GAIN, longint'(value)));
     default: ;

@@ -7,6 +7,7 @@ class bgt_ref_seq;
   localparam int TIMER_LIMIT = 1 << 24;
   localparam int MAXWAIT_LIMIT = (1 << 24) - 1;
   localparam longint AVERAGE_TOP = (longint'(1) << AVERAGE_W) - 1;
+  localparam int POLARITY_SHIFT = 8;
   localparam int EQUALIZER_UNITS = (1 << int'(ADAPT_FFE)) | (1 << int'(ADAPT_DFE)) |
       (1 << int'(ADAPT_GAIN));
 
@@ -36,6 +37,7 @@ class bgt_ref_seq;
   longint      average_mse     [NUM_PAIRS];
   longint      average_signal  [NUM_PAIRS];
   longint      average_residual[NUM_PAIRS];
+  longint      average_polarity[NUM_PAIRS];
 
   // Control of the current cycle
   int          adapt_units     [NUM_PAIRS];
@@ -88,6 +90,7 @@ class bgt_ref_seq;
       average_mse[pair] = AVERAGE_TOP;
       average_signal[pair] = 0;
       average_residual[pair] = 0;
+      average_polarity[pair] = 0;
       adapt_units[pair] = 0;
       holdoff[pair] = 0;
       gated[pair] = 0;
@@ -127,7 +130,8 @@ class bgt_ref_seq;
   // One cycle: the control of cycle c, then the state held in c + 1
   function void step(bgt_ref_regs regs, int cycle, int phase_now, int phase_before, int role,
                      bit training, int error[NUM_PAIRS][LANES], int decision[NUM_PAIRS][LANES],
-                     int residual[NUM_PAIRS][LANES], int adc[NUM_PAIRS][LANES], bit retrain);
+                     int residual[NUM_PAIRS][LANES], int samples[NUM_PAIRS][LANES+1],
+                     int adc[NUM_PAIRS][LANES], bit retrain);
     bit idle = phase_now == int'(PHASE_IDLE);
     bit changed = phase_now != phase_before;
     bit software = regs.flag(ADDR_ADAPT_CTRL, 31);
@@ -153,6 +157,7 @@ class bgt_ref_seq;
     bit counted_timing_pair = 0;
     bit counted_all_failing = 1;
     bit good_all = 1;
+    bit good_paused = 0;
     bit far_all = 1;
     bit failing[NUM_PAIRS];
     bit ok_fires;
@@ -186,7 +191,7 @@ class bgt_ref_seq;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       bit overloaded = fires(holdoff_run[pair], holdoff[pair], overload_hold);
       failing[pair] = average_mse[pair] > mse_fail || average_signal[pair] < signal_min ||
-          overloaded;
+          average_polarity[pair] < 0 || overloaded;
       if (timing_pairs[pair] && status_pairs[pair]) begin
         counted_timing_pair = 1;
         if (!failing[pair]) counted_all_failing = 0;
@@ -232,15 +237,17 @@ class bgt_ref_seq;
 
     // Conditions of the run rules in this cycle
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      bit good = average_signal[pair] >= signal_min && average_mse[pair] < mse_ok && !holdoff[pair];
+      bit good = average_signal[pair] >= signal_min && average_mse[pair] < mse_ok &&
+          average_polarity[pair] > 0;
       if (status_pairs[pair]) begin
         if (!good) good_all = 0;
+        if (holdoff[pair]) good_paused = 1;
         if (average_residual[pair] < far_level) far_all = 0;
         if (fires(fail_run[pair], failing[pair], fail_hold)) fail_fires = 1;
       end
       holdoff_run[pair] = advance(holdoff_run[pair], holdoff[pair]);
     end
-    ok_fires = fires(good_run, good_all, ok_hold);
+    ok_fires = !good_paused && fires(good_run, good_all, ok_hold);
 
     // Loc_rcvr_status
     restart = changed || expiry || retrain;
@@ -254,11 +261,12 @@ class bgt_ref_seq;
     end
 
     // Good and failing runs restart with the status and the schedule, and pause while it is held
+    // The good run also pauses over the hold-off of a counted pair, whose averages are frozen then.
     if (forced || restart) begin
       good_run = 0;
       foreach (fail_run[pair]) fail_run[pair] = 0;
     end else if (!status_hold) begin
-      good_run = advance(good_run, good_all);
+      if (!good_paused) good_run = advance(good_run, good_all);
       foreach (fail_run[pair]) fail_run[pair] = advance(fail_run[pair], failing[pair]);
     end
     retrain_event = status && !next_status && phase_now == int'(PHASE_DATA);
@@ -277,18 +285,22 @@ class bgt_ref_seq;
           longint e = longint'(error[pair][lane]);
           longint a = longint'(decision[pair][lane]);
           longint r = longint'(residual[pair][lane]);
+          longint product = a * (longint'(samples[pair][lane]) + longint'(samples[pair][lane+1]));
           average_mse[pair] =
               average_step(average_mse[pair], e * e * 256, regs.field(ADDR_AVERAGE, 0, 4));
           average_signal[pair] = average_step(average_signal[pair], a * a * 65536 * 256,
                                               regs.field(ADDR_AVERAGE, 4, 4));
           average_residual[pair] =
               average_step(average_residual[pair], r * r * 256, regs.field(ADDR_AVERAGE, 8, 4));
+          average_polarity[pair] =
+              average_step(average_polarity[pair], product * 256, POLARITY_SHIFT);
         end
       end
       if (restart_averages) begin
         average_mse[pair] = AVERAGE_TOP;
         average_signal[pair] = 0;
         average_residual[pair] = 0;
+        average_polarity[pair] = 0;
       end
       holdoff_previous[pair] = holdoff[pair];
     end
