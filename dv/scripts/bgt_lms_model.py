@@ -29,6 +29,7 @@ SUM_HIGH = 2047.0 / 256.0
 
 # Stored coefficient ranges in real units
 FFE_LIMIT = 524255.0 / 2.0 ** 18
+FFE_STORED_LIMIT = 524255
 GAIN_LIMIT = 1048567.0 / 2.0 ** 16
 DFE_LIMIT = 524255.0 / 2.0 ** 17
 CANCEL_LIMIT = 8388095.0
@@ -62,6 +63,9 @@ RESET_SCHEDULE = [
     (0x0000_241F, 0x00A5_214A),
 ]
 RESET_SCHED_START = 0x0F8F_0F30
+
+# Stored start of FFE tap P-1 at reset, FFE_PRE_INIT
+FFE_PRE_INIT = 0x0005_0000
 
 # Sequencer registers at their reset values
 MINWAIT_CYCLES = 0x0004 * 256
@@ -116,6 +120,14 @@ class Step:
     def adapt_ctrl(self):
         # Gain loop and timing loop bits stay clear: fixed gain and ideal timing
         return SOFTWARE | self.mask | (self.residual << 8)
+
+
+def ffe_init_tap(word):
+    # Stored FFE start as an init register holds it: 20 bits, two's complement, clamped
+    value = word & 0xFFFFF
+    if value >= 1 << 19:
+        value -= 1 << 20
+    return max(-FFE_STORED_LIMIT, min(FFE_STORED_LIMIT, value)) / 2.0 ** 18
 
 
 def first_step(start_word, role, phase):
@@ -219,9 +231,11 @@ class Receiver:
         self.reinitialize()
 
     def reinitialize(self):
-        # Set the FFE main tap to 1.0, the gain trim to its start and everything else to zero
+        # Set the FFE main tap to 1.0, tap P-1 to FFE_PRE_INIT, the gain trim to its start and
+        # everything else to zero
         self.ffe = np.zeros((PAIRS, FFE_TAPS))
         self.ffe[:, FFE_CURSOR] = 1.0
+        self.ffe[:, FFE_CURSOR - 1] = ffe_init_tap(FFE_PRE_INIT)
         self.gain = np.full(PAIRS, self.gain_init)
         self.cancel = np.zeros((PAIRS, self.taps))
         self.ffe_ring = np.repeat(self.ffe[None], RING, axis=0)
@@ -710,6 +724,7 @@ IDLE_CYCLES = 64
 # Register reset values used by the cycle model
 RESET_REGISTERS = {
     "ffe_main_init": 0x0004_0000,
+    "ffe_pre_init": FFE_PRE_INIT,
     "gain_init": 0x0003_0000,
     "afe_phase": 0,
     "afe_gain": 32,
@@ -887,9 +902,11 @@ class PortBatch:
         batch = self.batch
         regs = self.regs
         self.ffe_main = regs["ffe_main_init"] / 2.0 ** 18
+        self.ffe_pre = ffe_init_tap(regs["ffe_pre_init"])
         self.gain_start = regs["gain_init"] / 2.0 ** 16
         self.ffe = np.zeros((batch, PAIRS, FFE_TAPS))
         self.ffe[:, :, FFE_CURSOR] = self.ffe_main
+        self.ffe[:, :, FFE_CURSOR - 1] = self.ffe_pre
         self.gain = np.full((batch, PAIRS), self.gain_start)
         self.cancel = np.zeros((batch, PAIRS, self.taps))
         self.dfe = np.zeros((batch, PAIRS, DFE_TAPS))
@@ -937,6 +954,7 @@ class PortBatch:
         self.mse = np.full((batch, PAIRS), AVERAGE_MAX)
         self.signal = np.zeros((batch, PAIRS))
         self.residual = np.zeros((batch, PAIRS))
+        self.polarity = np.zeros((batch, PAIRS))
         self.status = np.zeros(batch, dtype=bool)
         self.good_run = np.zeros((batch, PAIRS), dtype=np.int64)
         self.fail_run = np.zeros((batch, PAIRS), dtype=np.int64)
@@ -960,6 +978,8 @@ class PortBatch:
         self.data_entry = np.full(batch, -1, dtype=np.int64)
         self.ok_cycle = np.full(batch, -1, dtype=np.int64)
         self.ok_snr = np.full((batch, PAIRS), np.nan)
+        self.ok_polarity = np.full(batch, np.nan)
+        self.negative_qualified = np.zeros(batch, dtype=bool)
         self.drops = np.zeros(batch, dtype=np.int64)
         self.error_power = np.zeros((batch, PAIRS))
         self.level_power = np.zeros((batch, PAIRS))
@@ -1154,6 +1174,7 @@ class PortBatch:
         fresh = rows & ~keep_equalizer
         self.ffe[fresh] = 0.0
         self.ffe[fresh, :, FFE_CURSOR] = self.ffe_main
+        self.ffe[fresh, :, FFE_CURSOR - 1] = self.ffe_pre
         self.gain[fresh] = self.gain_start
         self.dfe[fresh] = 0.0
         self.cancel[rows] = 0.0
@@ -1172,15 +1193,20 @@ class PortBatch:
         fail_level = self.levels["mse_fail"][symbol_set][:, None]
         counted = self.counted
 
-        # Status rules on the averages held in this cycle
-        good = (self.signal >= signal_level) & (self.mse < ok_level) & ~held_off
-        failing = (self.mse > fail_level) | (self.signal < signal_level)
+        # Status rules on the averages held in this cycle. The good run also pauses while a
+        # counted pair is held off, because its averages are frozen then.
+        qualified = (self.signal >= signal_level) & (self.mse < ok_level)
+        good = qualified & (self.polarity > 0.0)
+        failing = (self.mse > fail_level) | (self.signal < signal_level) | (self.polarity < 0.0)
+        self.negative_qualified |= np.any(counted & qualified & (self.polarity < 0.0), axis=1) & active
         hold = steps["status_hold"][step].astype(bool) | ~active
+        paused = hold | np.any(counted & held_off, axis=1)
         minwait_done = self.minwait >= regs["minwait"] * 256
         goes_ok = np.all(~counted | (good & (self.good_run + 1 >= max(regs["ok_hold"], 1))), axis=1)
-        goes_ok &= minwait_done & ~hold
+        goes_ok &= minwait_done & ~paused
         goes_bad = np.any(counted & failing & (self.fail_run + 1 >= max(regs["fail_hold"], 1)), axis=1) & ~hold
-        self.good_run = np.where(hold[:, None], self.good_run, np.where(good, np.minimum(self.good_run + 1, RUN_MAX), 0))
+        self.good_run = np.where(paused[:, None], self.good_run,
+                                 np.where(good, np.minimum(self.good_run + 1, RUN_MAX), 0))
         self.fail_run = np.where(hold[:, None], self.fail_run,
                                  np.where(failing, np.minimum(self.fail_run + 1, RUN_MAX), 0))
         rises = goes_ok & ~goes_bad & ~self.status
@@ -1202,6 +1228,10 @@ class PortBatch:
             self.signal = np.where(keep, self.signal, self.signal + (a * a - self.signal) * 2.0 ** -regs["signal_shift"])
             self.residual = np.where(keep, self.residual,
                                      self.residual + (r * r - self.residual) * 2.0 ** -regs["residual_shift"])
+
+            # Average the polarity in ADC LSB times level, which is POLARITY / 256 of the block
+            v = a * (x_taps[:, :, FFE_CURSOR] + x_taps[:, :, FFE_CURSOR - 1])
+            self.polarity = np.where(keep, self.polarity, self.polarity + (v - self.polarity) * 2.0 ** -8)
 
         # Timers
         self.minwait = np.where(active, self.minwait + 1, 0)
@@ -1225,6 +1255,7 @@ class PortBatch:
         self.mse = np.where(fresh[:, None], AVERAGE_MAX, self.mse)
         self.signal = np.where(fresh[:, None], 0.0, self.signal)
         self.residual = np.where(fresh[:, None], 0.0, self.residual)
+        self.polarity = np.where(fresh[:, None], 0.0, self.polarity)
         forced = expires | (changed & ~self.role_leader & (self.phase == TRAINING))
         self.status &= ~forced
         rises &= ~forced
@@ -1331,6 +1362,9 @@ class PortBatch:
         if new_ok.any():
             self.ok_cycle = np.where(new_ok, cycle, self.ok_cycle)
             self.ok_snr = np.where(new_ok[:, None], 10.0 * np.log10(2.0 / self.mse), self.ok_snr)
+            # Keep the lowest A_pol of the counted pairs at that OK
+            lowest = np.min(np.where(self.counted, self.polarity, np.inf), axis=1)
+            self.ok_polarity = np.where(new_ok, lowest, self.ok_polarity)
 
         # Decisions of the first DATA symbols, with the partner time of their samples
         n = cycle - UPDATE_CYCLE
@@ -1442,6 +1476,8 @@ class PortBatch:
                 "final_state": (int(self.dut_state[b]), int(self.step[b]), float(self.freq[b]) * 2.0 ** -24),
                 "data": bool(self.data_entry[b] >= 0),
                 "gate_coasts": int(self.gate_coasts[b]),
+                "negative_qualified": bool(self.negative_qualified[b]),
+                "ok_polarity": float(self.ok_polarity[b]),
             })
         return out
 
@@ -1642,6 +1678,11 @@ def main():
             for record in records:
                 out.write(repr({key: (value.tolist() if isinstance(value, np.ndarray) else value)
                                 for key, value in record.items()}) + "\n")
+    negative = [record for record in records if record["negative_qualified"]]
+    print(f"bgt_lms_model: {len(negative)} of {len(records)} points had a pair meet the MSE and signal "
+          f"thresholds with A_pol below zero", flush=True)
+    for record in negative:
+        print(f"bgt_lms_model:   {spec_label(record)}", flush=True)
     failed = sum(not passes(record, limit_symbols) for record in records)
     print(f"bgt_lms_model: {len(records) - failed} of {len(records)} points pass", flush=True)
     return 0
