@@ -14,6 +14,11 @@ class bgt_scoreboard;
   int unsigned  errors;
   int unsigned  checks;
 
+  // Mismatches of each check, with the cycles of the first and the last
+  int unsigned  group_errors[string];
+  int           group_first[string];
+  int           group_last[string];
+
   // Reset tracking
   bit           reset_seen;
   bit           in_reset;
@@ -79,6 +84,19 @@ class bgt_scoreboard;
 
   function void report();
     $display("%s: %0d checks, %0d errors", instance_name, checks, errors);
+    foreach (group_errors[group]) begin
+      $display("%s:   %s: %0d errors, cycles %0d to %0d", instance_name, group,
+               group_errors[group], group_first[group], group_last[group]);
+    end
+  endfunction
+
+  // Check of a message with the lane and symbol left out, so that a port counts once per pair
+  function string error_group(string what);
+    int colon;
+    if (what.len() < 6 || what.substr(0, 4) != "pair ") return what;
+    for (colon = 5; colon < what.len(); colon++) if (what[colon] == ":") break;
+    if (colon >= what.len()) return what;
+    return {what.substr(0, 5), what.substr(colon, what.len() - 1)};
   endfunction
 
   function void reset_registers();
@@ -106,7 +124,14 @@ class bgt_scoreboard;
     if (verbose >= level) $display("%s: %s: %s", instance_name, when(), text);
   endfunction
 
-  function void fail(string text);
+  function void fail(string what, string text);
+    string group = error_group(what);
+    if (!group_errors.exists(group)) begin
+      group_errors[group] = 0;
+      group_first[group]  = in_reset ? -1 : cycle;
+    end
+    group_errors[group]++;
+    group_last[group] = in_reset ? -1 : cycle;
     errors++;
     if (errors <= PRINT_LIMIT) $display("%s: ERROR %s: %s", instance_name, when(), text);
     if (errors == PRINT_LIMIT)
@@ -116,19 +141,20 @@ class bgt_scoreboard;
   virtual function void check_bit(string what, bit expected, bit seen);
     checks++;
     if (verbose >= 3) note(3, $sformatf("%s %0d", what, seen));
-    if (seen != expected) fail($sformatf("%s expected %0d, seen %0d", what, expected, seen));
+    if (seen != expected) fail(what, $sformatf("%s expected %0d, seen %0d", what, expected, seen));
   endfunction
 
   virtual function void check_int(string what, int expected, int seen);
     checks++;
     if (verbose >= 3) note(3, $sformatf("%s %0d", what, seen));
-    if (seen != expected) fail($sformatf("%s expected %0d, seen %0d", what, expected, seen));
+    if (seen != expected) fail(what, $sformatf("%s expected %0d, seen %0d", what, expected, seen));
   endfunction
 
   virtual function void check_hex(string what, int unsigned expected, int unsigned seen);
     checks++;
     if (verbose >= 3) note(3, $sformatf("%s 0x%08h", what, seen));
-    if (seen != expected) fail($sformatf("%s expected 0x%08h, seen 0x%08h", what, expected, seen));
+    if (seen != expected)
+      fail(what, $sformatf("%s expected 0x%08h, seen 0x%08h", what, expected, seen));
   endfunction
 
   function void check_symbol(string what, int pair, int lane, int symbol, int expected, int seen);
