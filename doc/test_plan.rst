@@ -157,6 +157,11 @@ run, the status rules and the maxwait timer at their reset register values.
 There is no overload in the model, so no hold-off is modelled, and phase changes
 and schedule restarts take effect at 4-cycle boundaries.
 
+The FFE starts as in the block, with the main tap at 1.0 and tap ``P-1`` at the
+reset FFE_PRE_INIT of 1.25, at reset and at every reinitialization. The
+sequencer of this model has no polarity average, so its status rules are those
+of ``A_mse`` and ``A_sig`` alone.
+
 The AFE gain code and sampling phase stay at the values of the MMSE design, so
 the gain loop and timing recovery are taken as ideal. The gain trim therefore
 does not start at GAIN_INIT (3.0) as in the block, where the gain loop brings
@@ -367,6 +372,16 @@ included, is taken from the step held in the cycle, so after a step end or a
 restart the new step applies from the next cycle. The filters
 and updates are those of the LMS model above with their error delays, applied
 cycle by cycle. Nothing is rounded.
+
+Beside the three averages the model keeps the polarity average ``A_pol`` of
+every pair, in ADC LSB times level (POLARITY / 256), with the good, failing and
+pause rules of Loc_rcvr_status. The FFE starts with tap ``P-1`` at FFE_PRE_INIT
+(``--register ffe_pre_init=...``) at reset and at every reinitialization. For
+every start-up the records give ``negative_qualified``, which is set when a
+counted pair ever met the MSE and signal thresholds with ``A_pol`` below zero
+outside IDLE, and ``ok_polarity``, the lowest ``A_pol`` of the counted pairs
+at the OK that the start-up time is taken at. The study prints the points with
+``negative_qualified`` set after its summary.
 
 The model differs from the block in these points:
 
@@ -994,6 +1009,20 @@ Register, reset and rule tests
        the first, and the phase of the held loop does not move
    * - ``partner_silent``
      - the partner going silent in DATA drops the status and counts a retrain
+   * - ``polarity_negated``
+     - the 0 m channel with its ideal coefficients until the status is OK, then
+       the FFE, echo and NEXT of pair 2 negated with its DFE kept, so that the
+       pair decides the negated partner symbols at the same MSE. POLARITY of
+       pair 2 goes negative, and with MSE_FAIL_PAM5 at its top the pair fails on
+       it alone and drops the status in DATA. For 600 cycles after that the
+       status stays NOT_OK while a monitor of the reference model finds every
+       other rule met for more than OK_HOLD cycles in a row
+   * - ``holdoff_pause``
+     - the same link with every unit frozen, OK_HOLD 1024 and a RETRAIN, then
+       four isolated rail samples on pair 2 during the hold. The good run
+       pauses for the 15 held-off cycles of each, and the status must go OK in
+       exactly the cycle given by the start of the run in the reference model,
+       OK_HOLD and the hold-offs of the rail samples seen at the ADC port
    * - ``sustained_overload``
      - leader in DATA at 0 m with the partner's signal at 32 times its level:
        30 episodes of 200 cycles, then a run without a break. A monitor of the
