@@ -232,12 +232,6 @@ state except the two cases in `Wait states`_.
      - RW
      - 0x0000_0000
      - [4p+1:4p] echo shift ``SE_p``, [4p+3:4p+2] NEXT shift ``SN_p``
-   * - 0x01C
-     - FFE_PRE_INIT
-     - RW
-     - 0x0005_0000
-     - [19:0] initial stored value of FFE tap ``P-1``, two's complement,
-       clamped to the FFE range when written
    * - 0x020
      - COEF_ADDR
      - RW
@@ -644,7 +638,7 @@ A transfer completes with PSLVERR high, and changes nothing, when:
 
 * the address is not in the map,
 * it writes a read-only register (ID, STATUS, COEF_RDATA, MSE, SIGNAL,
-  RESIDUAL, TIMING_PHASE, TIMING_FREQ),
+  RESIDUAL, POLARITY, TIMING_PHASE, TIMING_FREQ),
 * it writes with any ``pstrb`` bit low,
 * it writes READ or LOAD to COEF_CMD while COEF_ADDR names no coefficient.
 

@@ -28,7 +28,7 @@ later (odd) one.
   the slicer error of output symbol ``m``.
 
 Every stream is zero at negative indices, because all state is reset to zero
-(the FFE taps ``P`` and ``P-1`` and the gain trim excepted, see `Reset`_). This includes the
+(the FFE main tap and the gain trim excepted, see `Reset`_). This includes the
 FFE output: ``f[m]`` is zero for ``m < 0``, although the formula below would
 reach the samples ``x[0]`` to ``x[3]`` through the precursor taps.
 
@@ -537,9 +537,9 @@ Reinitialization and gain steps
 
 A reinitialization of a unit sets every coefficient of the unit, in every pair,
 at the end of one cycle: echo, NEXT and DFE to 0, the FFE taps to 0 except the
-main tap and tap ``P-1``, which take FFE_MAIN_INIT and FFE_PRE_INIT, and the
-gain trim to GAIN_INIT (all as held in that cycle). A frozen unit is never
-reinitialized.
+main tap, which takes FFE_MAIN_INIT, and the gain trim to GAIN_INIT (both as
+held in that cycle). A frozen unit is never reinitialized. The negated-pair rule of `Loc_rcvr_status`_ reinitializes the
+FFE, DFE and gain trim of one pair alone in the same way.
 
 A step of the AFE gain code by the gain loop is compensated in the gain trim of
 every pair, ``AGC_COMP_DELAY`` = 9 cycles after the cycle in which the loop
@@ -580,9 +580,8 @@ the APB address decode for the access phase. That register loads the decode in
 every cycle with ``psel`` high, also in reset, so that a transfer held up through
 a reset finds its decode in cycle 0. The others are reset: the datapath delay lines
 and pipeline registers to zero, every echo, NEXT and DFE coefficient and every
-FFE tap except taps ``P`` and ``P-1`` to zero, the FFE main tap to 1.0
-(stored 262144), tap ``P-1`` to 1.25 (stored 327680) and the gain trim to 3.0
-(stored 196608), and the configuration registers to
+FFE tap except the main tap to zero, the FFE main tap to 1.0 (stored 262144)
+and the gain trim to 3.0 (stored 196608), and the configuration registers to
 the reset values of the interface document. While the block is in reset the APB
 port answers no transfer (PREADY low), the RX valid is low, the soft symbols and
 decisions are zero and the DAC words are zero. No input port is taken in reset.
@@ -677,7 +676,7 @@ Start-up sequencer
 The sequencer follows the training phase from PHY control and, for each role
 and phase, runs a schedule of steps. A step sets which units adapt, with which
 step shifts and error source, what the timing loop and the AFE gain loop do, and
-whether Loc_rcvr_status may change. The sequencer also keeps three averages per
+whether Loc_rcvr_status may change. The sequencer also keeps four averages per
 pair, the overload hold-off, the minwait and maxwait timers and
 Loc_rcvr_status.
 
@@ -754,7 +753,7 @@ restart, the restart wins.
 Averages
 ~~~~~~~~
 
-Each pair keeps three exponential averages, each 31 bits wide with 8 fraction
+Each pair keeps three exponential averages of squares, each 31 bits wide with 8 fraction
 bits below the squared soft-symbol LSB (``2**-24`` level squared). For every
 symbol ``m`` whose updates are computed in cycle ``c``, in symbol order::
 
@@ -848,12 +847,13 @@ failing when ``A_mse > MSE_FAIL[set]``, or ``A_sig < SIGNAL[set]``, or
 every cycle and no pair counts as failing.
 
 * The status goes OK at the end of a cycle in which every counted pair has been
-  good in each of the last OK_HOLD cycles, minwait has elapsed and the step
-  does not hold the status. The rule has one run counter, for the condition
-  that every counted pair is good, and it pauses in a cycle in which the
-  overload hold-off of a counted pair is active. The averages are frozen then,
-  so a pair that was good stays good through an isolated rail sample, and the
-  status cannot go OK on frozen averages.
+  good in each of the last OK_HOLD cycles in which the rule did not pause,
+  minwait has elapsed and the step does not hold the status. The rule has one
+  run counter, for the condition that every counted pair is good, and it
+  pauses in a cycle in which the overload hold-off of a counted pair is active,
+  so no pair is checked in such a cycle. The pair in hold-off has its averages
+  frozen, so an isolated rail sample does not restart the run, and the status
+  cannot go OK in that cycle.
 * It goes NOT_OK at the end of a cycle in which some counted pair has been
   failing in each of the last FAIL_HOLD cycles and the step does not hold the
   status. Each pair has its own failing run counter, which runs whether or not
@@ -869,6 +869,17 @@ forced, in IDLE and at every restart of the schedule, and pause in a cycle whose
 step holds the status. A forced NOT_OK, and going NOT_OK, win over going OK in
 the same cycle. The overloaded rule's run counter
 restarts when the pair's hold-off is not active.
+
+A pair whose ``A_pol`` has been below 0 in each of the last FAIL_HOLD cycles
+decides the negated partner symbols, and adaptation does not bring it back.
+At the end of the cycle in which this rule fires, the FFE, DFE and gain trim of
+that pair are reinitialized (each unless frozen), its ``A_pol`` restarts at 0
+and its ``A_mse`` at its maximum, and its run counter restarts. The rule has a
+run counter per pair, counted whether or not the pair is in STATUS_PAIRS, which
+restarts and pauses with the failing run counters. It does not act while
+ADAPT_CTRL.SOFTWARE is set, and its counter then restarts. A restart of every
+average in the same cycle wins over the pair's own restart, with the same
+values.
 
 A drop of the status from OK to NOT_OK in DATA counts one retrain in
 CNT_RETRAIN. PHY control then takes the port back through IDLE, and the block
@@ -916,8 +927,8 @@ its first step. The timing loop and the gain code are kept, because the
 follower's TRAINING steps do not acquire timing again. In DATA the status drop
 then takes the port back through IDLE, where the cold restart happens.
 
-The initial values are FFE_MAIN_INIT, FFE_PRE_INIT and GAIN_INIT for the FFE
-main tap, tap ``P-1`` and the gain trim, 0 for every other coefficient, the AFE register's PHASE (with a zero
+The initial values are FFE_MAIN_INIT and GAIN_INIT for the FFE main tap and the
+gain trim, 0 for every other coefficient, the AFE register's PHASE (with a zero
 fraction and a zero integrator) for the timing loop and its GAIN for the gain
 code.
 
@@ -1201,19 +1212,17 @@ The cancellers' gradient stays unbiased with a few percent of wrong training
 decisions, because the decision errors do not correlate with the local
 symbols. The interface document gives the register words.
 
-The FFE starts with tap ``P-1`` at 1.25 (FFE_PRE_INIT) beside the main tap at
-1.0, so it starts as the sum of the sample at the cursor and the sample after
-it, the later one weighted 1.25. Every pair has its own arrival phase under the one
-AFE phase, and a pair that samples its pulse near half a UI from the peak sees
-two nearly equal samples, which close the eye. An FFE that starts as the main
-tap alone and adapts on decisions that do not yet follow the partner then
-falls into a state of least output power (the taps next to the main tap near
--0.5 to -1, the gain trim at its limit) or settles on the negated partner
-symbols, and it does not leave either state. The summed start opens the eye at
-every arrival phase. A pair that samples its pulse late then decides the
-partner symbol after the one that it would decide with the main tap alone.
-The start-up study of the test plan chose the start
-over the arrival phases at 0 and 50 m.
+Every pair has its own arrival phase under the one AFE phase, and a pair that
+samples its pulse near half a UI from the peak sees two nearly equal samples,
+which close the eye at the start of acquisition. An FFE that adapts on
+decisions that do not yet follow the partner then falls into a state of least
+output power (the taps next to the main tap near -0.5 to -1, the gain trim at
+its limit) or settles on the negated partner symbols, and it does not leave
+either state. The leader holds its phase, so such a pair stays closed for the
+whole start. The polarity rule of `Loc_rcvr_status`_ keeps a negated pair from
+qualifying and starts its equalizer again. No start value of the FFE removes
+the state of least output power at every arrival phase (see the start-up study
+of the test plan).
 
 In step 12 the echo and NEXT cancellers keep adapting from the residual while
 the gain trim and DFE acquire, so that they follow the change of the FFE
