@@ -74,12 +74,10 @@ module bgt_model_smoke;
     expect_value("rnde(-3, 0)", -3, int'(rnde(-3, 0)));
   endtask
 
-  // Load a gain trim of 1.0 and FFE tap 3 of 0 on every pair, so that one ADC LSB is one soft LSB
+  // Load a gain trim of 1.0 on every pair, so that one ADC LSB is one soft LSB
   function automatic void unity_gain(bgt_ref_model model);
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      model.load_coef(0, COEF_UNIT_GAIN, pair, 0, 0, 65536);
-      model.load_coef(0, COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1, 0);
-    end
+    for (int pair = 0; pair < NUM_PAIRS; pair++)
+    model.load_coef(0, COEF_UNIT_GAIN, pair, 0, 0, 65536);
   endfunction
 
   // Run the model with hand-computed stimulus and compare chosen nodes
@@ -421,6 +419,8 @@ module bgt_model_smoke;
     polarity_cases();
     polarity_status_cases();
     holdoff_pause_cases();
+    negated_pair_cases();
+    event_count_cases();
     scoreboard_cases();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

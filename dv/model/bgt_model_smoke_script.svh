@@ -197,7 +197,7 @@ function automatic void make_script(ref scripted_transfer_t script[$]);
   script.push_back(item);
   item.setup   = 80;
   item.write   = 0;
-  item.address = 'h118;
+  item.address = 'h01C;
   script.push_back(item);
   item.setup = 82;
   item.address = 'h00C;
@@ -289,7 +289,7 @@ function automatic void make_script(ref scripted_transfer_t script[$]);
   item.setup = 122;
   item.write = 0;
   item.address = 'h028;
-  item.data = 316416;
+  item.data = 235520;
   script.push_back(item);
 
   // STICKY holds the overload of pair 2 and the slew limit after the AFE write
@@ -343,11 +343,12 @@ function automatic void make_script(ref scripted_transfer_t script[$]);
   item.error = 0;
   script.push_back(item);
 
-  // FFE_PRE_INIT at its reset value, POLARITY refuses a write
-  item.setup = 146;
-  item.write = 0;
+  // Writes to 0x01C and to POLARITY are refused
+  item.setup   = 146;
+  item.write   = 1;
   item.address = 'h01C;
-  item.data = 'h0005_0000;
+  item.data    = 'h0005_0000;
+  item.error   = 1;
   script.push_back(item);
   item.setup   = 148;
   item.write   = 1;
@@ -390,11 +391,14 @@ function automatic void script_inputs(int cycle, ref bgt_port_sample_t s);
   // Sample 185 on pair 2, one below the rail, saturates y[183] to y[185]
   if (cycle == 92) s.adc[2][1] = 510;
 
-  // Errors -62, 44, 41 and 20 on pair 0, symbols 192 to 195, with the reset FFE and gain trim
-  if (cycle == 96) s.adc[0][1] = 120;
+  // Errors -62, 44, 44 and -62 on pair 0, symbols 192 to 195, with the reset gain trim of 3.0
+  if (cycle == 96) begin
+    s.adc[0][0] = 150;
+    s.adc[0][1] = 100;
+  end
   if (cycle == 97) begin
-    s.adc[0][0] = -16;
-    s.adc[0][1] = 92;
+    s.adc[0][0] = 100;
+    s.adc[0][1] = -106;
   end
 endfunction
 
@@ -576,10 +580,10 @@ task automatic scoreboard_cases();
   faults.push_back(response_fault("clamps counted late", 49, 0));
   faults.push_back(response_fault("two clamping symbols counted once", 49, 1));
   faults.push_back(response_fault("adapting tap captured in C0", 52, 0));
-  faults.push_back(response_fault("adapting tap captured in C2", 52, 152576));
+  faults.push_back(response_fault("adapting tap captured in C2", 52, 71680));
   faults.push_back(response_fault("FREEZE read back unmasked", 53, 'hFFFF_FFFF));
   faults.push_back(response_fault("clamp counter clear ignored", 55, 2));
-  faults.push_back(response_fault("frozen tap still adapting", 58, 226304));
+  faults.push_back(response_fault("frozen tap still adapting", 58, 145408));
 
   // Wait states, AFE outputs and the RX port
   fault = no_fault("no wait state on COEF_RDATA while BUSY");
@@ -650,7 +654,7 @@ task automatic scoreboard_cases();
   faults.push_back(response_fault("write to MSE[1] accepted", 67, 0, 0));
   faults.push_back(response_fault("write to TIMING_PHASE accepted", 68, 0, 0));
   faults.push_back(response_fault("PSLVERR on a RETRAIN write of 0", 69, 0, 1));
-  faults.push_back(response_fault("FFE_PRE_INIT reset value lost", 70, 0));
+  faults.push_back(response_fault("write to 0x01C accepted", 70, 0, 0));
   faults.push_back(response_fault("write to POLARITY[0] accepted", 71, 0, 0));
   fault = no_fault("Loc_rcvr_status high in IDLE");
   fault.errors = 1;

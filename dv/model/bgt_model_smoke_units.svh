@@ -95,7 +95,6 @@ task automatic status_cases();
 
   $display("smoke: status cases");
   model.set_register(0, ADDR_STEP_CTRL + 8 * 15, 'h0000_2000);
-  model.set_register(0, ADDR_FFE_PRE_INIT, 0);
   model.set_register(0, ADDR_SIGNAL_PAM5, 0);
   model.set_register(0, ADDR_MSE_OK_PAM5, 'h7FFF_FFFF);
   model.set_register(0, ADDR_MSE_FAIL_PAM5, 'h7FFF_FFFF);
@@ -105,9 +104,6 @@ task automatic status_cases();
   model.set_register(0, ADDR_FFE_MAIN_INIT, 'h3_0000);
   model.set_register(0, ADDR_GAIN_INIT, 'h8000);
   model.load_coef(10, COEF_UNIT_ECHO, 1, 0, 5, 1000);
-  for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-    model.load_coef(0, COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1, 0);
-  end
   phases = '{
       phase_from(0, PHASE_IDLE),
       phase_from(2, PHASE_DATA),
@@ -133,16 +129,16 @@ task automatic status_cases();
   drive(model, phases, events, 270);
   expect_value("status before the retrain", 1, int'(model.loc_rcvr_status()));
   expect_value("echo tap before the retrain", 1000, model.coef_value(COEF_UNIT_ECHO, 1, 0, 5));
+  expect_value("CNT_RETRAIN read in cycle 271", 0, int'(read_at(
+               model, phases, events, 271, ADDR_CNT_RETRAIN)));
   drive(model, phases, events, 271);
   expect_value("status after the retrain", 0, int'(model.loc_rcvr_status()));
   expect_value("echo tap reinitialized", 0, model.coef_value(COEF_UNIT_ECHO, 1, 0, 5));
   expect_value("FFE main tap from FFE_MAIN_INIT", 196608, model.coef_value(
                COEF_UNIT_FFE, 0, 0, FFE_CURSOR));
   expect_value("gain trim from GAIN_INIT", 32768, model.coef_value(COEF_UNIT_GAIN, 3, 0, 0));
-  expect_value("CNT_RETRAIN read in cycle 272", 0, int'(read_at(
+  expect_value("CNT_RETRAIN read in cycle 272", 1, int'(read_at(
                model, phases, events, 272, ADDR_CNT_RETRAIN)));
-  expect_value("CNT_RETRAIN read in cycle 273", 1, int'(read_at(
-               model, phases, events, 273, ADDR_CNT_RETRAIN)));
 
   // AFE write in cycle 300: code from C3, command moving from C4
   model.write_register(300, ADDR_AFE, 'h0000_2803);
@@ -175,21 +171,21 @@ task automatic status_cases();
                ) >> 12) & 'hF);
   expect_value("HOLDOFF read in cycle 547", 2, int'(read_at(model, phases, events, 547, ADDR_STATUS
                ) >> 12) & 'hF);
-  expect_value("CNT_OVERLOAD[1] read in cycle 548", 0, int'(read_at(
+  expect_value("CNT_OVERLOAD[1] read in cycle 547", 0, int'(read_at(
+               model, phases, events, 547, ADDR_CNT_OVERLOAD + 4)));
+  expect_value("CNT_OVERLOAD[1] read in cycle 548", 1, int'(read_at(
                model, phases, events, 548, ADDR_CNT_OVERLOAD + 4)));
-  expect_value("CNT_OVERLOAD[1] read in cycle 549", 1, int'(read_at(
-               model, phases, events, 549, ADDR_CNT_OVERLOAD + 4)));
   mse_early = read_at(model, phases, events, 549, ADDR_MSE + 4);
 
   // Overloaded for 10 cycles in cycle 556, a drop in DATA
   drive(model, phases, events, 555);
   expect_value("status held in cycle 556", 1, int'(model.loc_rcvr_status()));
+  expect_value("CNT_RETRAIN read in cycle 556", 1, int'(read_at(
+               model, phases, events, 556, ADDR_CNT_RETRAIN)));
   drive(model, phases, events, 556);
   expect_value("status dropped by the overload", 0, int'(model.loc_rcvr_status()));
-  expect_value("CNT_RETRAIN read in cycle 557", 1, int'(read_at(
+  expect_value("CNT_RETRAIN read in cycle 557", 2, int'(read_at(
                model, phases, events, 557, ADDR_CNT_RETRAIN)));
-  expect_value("CNT_RETRAIN read in cycle 558", 2, int'(read_at(
-               model, phases, events, 558, ADDR_CNT_RETRAIN)));
   expect_value("MSE[1] held during the hold-off", int'(mse_early), int'(read_at(
                model, phases, events, 560, ADDR_MSE + 4)));
   expect_value("HOLDOFF read in cycle 571", 2, int'(read_at(model, phases, events, 571, ADDR_STATUS
@@ -235,22 +231,22 @@ task automatic maxwait_cases();
 
   expect_value("STEP after the zero-length step 0", 1, status_step(
                read_at(model, phases, events, 5, ADDR_STATUS)));
-  expect_value("CNT_MAXWAIT read in cycle 261", 0, int'(read_at(
-               model, phases, events, 261, ADDR_CNT_MAXWAIT)));
+  expect_value("CNT_MAXWAIT read in cycle 260", 0, int'(read_at(
+               model, phases, events, 260, ADDR_CNT_MAXWAIT)));
   expect_value("STEP restarted by the expiry", 0, status_step(
                read_at(model, phases, events, 261, ADDR_STATUS)));
   expect_value("MSE[0] restarted by the expiry", 'h7FFF_FFFF, int'(read_at(
                model, phases, events, 261, ADDR_MSE)));
-  expect_value("CNT_MAXWAIT read in cycle 262", 1, int'(read_at(
-               model, phases, events, 262, ADDR_CNT_MAXWAIT)));
+  expect_value("CNT_MAXWAIT read in cycle 261", 1, int'(read_at(
+               model, phases, events, 261, ADDR_CNT_MAXWAIT)));
   expect_value("STEP after the restart", 1, status_step(
                read_at(model, phases, events, 262, ADDR_STATUS)));
   expect_value("STICKY.MAXWAIT", 1, int'(read_at(model, phases, events, 263, ADDR_STICKY)));
   expect_value("echo tap kept in SILENT", 5000, model.coef_value(COEF_UNIT_ECHO, 2, 0, 3));
-  expect_value("CNT_MAXWAIT read in cycle 518", 1, int'(read_at(
+  expect_value("CNT_MAXWAIT read in cycle 517", 1, int'(read_at(
+               model, phases, events, 517, ADDR_CNT_MAXWAIT)));
+  expect_value("CNT_MAXWAIT read in cycle 518", 2, int'(read_at(
                model, phases, events, 518, ADDR_CNT_MAXWAIT)));
-  expect_value("CNT_MAXWAIT read in cycle 519", 2, int'(read_at(
-               model, phases, events, 519, ADDR_CNT_MAXWAIT)));
 
   // TRAINING from cycle 601 expires in cycle 858 and reinitializes the unfrozen units
   drive(model, phases, events, 857);
@@ -288,7 +284,7 @@ function automatic int initial_units(bgt_ref_model model);
   return int'(model.coef_value(COEF_UNIT_ECHO, 2, 0, 3) == 0) << ADAPT_ECHO |
       int'(model.coef_value(COEF_UNIT_NEXT, 2, 1, 4) == 0) << ADAPT_NEXT |
       int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 0 &&
-           model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1) == 327680) << ADAPT_FFE |
+           model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1) == 0) << ADAPT_FFE |
       int'(model.coef_value(COEF_UNIT_DFE, 2, 0, 7) == 0) << ADAPT_DFE |
       int'(model.coef_value(COEF_UNIT_GAIN, 2, 0, 0) == 196608) << ADAPT_GAIN;
 endfunction
@@ -1225,11 +1221,9 @@ task automatic gate_register_cases();
                model, phases, events, 2, ADDR_MSE_GATE)));
 endtask
 
-// FFE tap 3 at reset, FFE_PRE_INIT and its use by every reinitialization
+// FFE tap 3 at 0 after reset and after every reinitialization, and no register at 0x01C
 task automatic pre_tap_cases();
   bgt_ref_model model = new();
-  bgt_ref_model frozen = new();
-  bgt_ref_model adapting = new();
   phase_change_t phases[$];
   port_event_t events[$];
 
@@ -1237,77 +1231,34 @@ task automatic pre_tap_cases();
   phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA), phase_from(60, PHASE_IDLE)};
   events = '{};
 
-  // Register map entry and the reset taps
-  expect_value("FFE_PRE_INIT in the map", 1, int'(register_in_map(ADDR_FFE_PRE_INIT)));
-  expect_value("FFE_PRE_INIT writable", 0, int'(register_read_only(ADDR_FFE_PRE_INIT)));
-  expect_value("FFE_PRE_INIT reset value", 'h0005_0000, int'(read_at(
-               model, phases, events, 0, ADDR_FFE_PRE_INIT)));
+  // Address 0x01C unmapped, taps 3 and 4 at reset
+  expect_value("0x01C in the map", 0, int'(register_in_map('h01C)));
+  drive(model, phases, events, 0);
   for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-    expect_value($sformatf("FFE tap 3 of pair %0d after reset", pair), 327680, model.coef_value(
+    expect_value($sformatf("FFE tap 3 of pair %0d after reset", pair), 0, model.coef_value(
                  COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1));
   end
-  expect_value("FFE tap 2 after reset", 0, model.coef_value(COEF_UNIT_FFE, 1, 0, FFE_CURSOR - 2));
   expect_value("FFE main tap after reset", 262144, model.coef_value(COEF_UNIT_FFE, 1, 0, FFE_CURSOR
                ));
 
-  // Writes in range, clamped at both ends and with the upper bits set
-  model.write_register(0, ADDR_FFE_PRE_INIT, 'h000A_0000);
-  expect_value("FFE_PRE_INIT after 0x000A0000", 'h000A_0000, int'(read_at(
-               model, phases, events, 1, ADDR_FFE_PRE_INIT)));
-  model.write_register(1, ADDR_FFE_PRE_INIT, 'h0008_0000);
-  expect_value("FFE_PRE_INIT clamped to -524255", 'h0008_0021, int'(read_at(
-               model, phases, events, 2, ADDR_FFE_PRE_INIT)));
-  model.write_register(2, ADDR_FFE_PRE_INIT, 'h0007_FFFF);
-  expect_value("FFE_PRE_INIT clamped to 524255", 'h0007_FFDF, int'(read_at(
-               model, phases, events, 3, ADDR_FFE_PRE_INIT)));
-  model.write_register(3, ADDR_FFE_PRE_INIT, 'hFFFF_FFFF);
-  expect_value("FFE_PRE_INIT after all ones", 'h000F_FFFF, int'(read_at(
-               model, phases, events, 4, ADDR_FFE_PRE_INIT)));
-  model.write_register(4, ADDR_FFE_PRE_INIT, 'h000A_0000);
-
-  // RETRAIN written in cycle 10 sets tap 3 of every pair to -393216 at the end of cycle 11
+  // RETRAIN written in cycle 10 clears a loaded tap 3 at the end of cycle 11
+  model.load_coef(5, COEF_UNIT_FFE, 3, 0, FFE_CURSOR - 1, 327680);
   model.write_register(10, ADDR_RETRAIN, 1);
   drive(model, phases, events, 10);
-  expect_value("FFE tap 3 before the RETRAIN", 327680, model.coef_value(
+  expect_value("FFE tap 3 loaded before the RETRAIN", 327680, model.coef_value(
                COEF_UNIT_FFE, 3, 0, FFE_CURSOR - 1));
   drive(model, phases, events, 11);
-  for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-    expect_value($sformatf("FFE tap 3 of pair %0d after the RETRAIN", pair), -393216,
-                 model.coef_value(COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1));
-  end
+  expect_value("FFE tap 3 after the RETRAIN", 0, model.coef_value(
+               COEF_UNIT_FFE, 3, 0, FFE_CURSOR - 1));
 
-  // Cold restart at the end of cycle 61 with FFE_PRE_INIT clamped to 524255 from cycle 31
-  model.write_register(30, ADDR_FFE_PRE_INIT, 'h0007_FFFF);
+  // Cold restart at the end of cycle 61
   model.load_coef(40, COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1, 1000);
   drive(model, phases, events, 60);
   expect_value("FFE tap 3 loaded before IDLE", 1000, model.coef_value(
                COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1));
   drive(model, phases, events, 61);
-  expect_value("FFE tap 3 after the cold restart", 524255, model.coef_value(
+  expect_value("FFE tap 3 after the cold restart", 0, model.coef_value(
                COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1));
-
-  // A frozen FFE keeps tap 3 over a RETRAIN
-  frozen.set_register(0, ADDR_FREEZE, 1 << ADAPT_FFE);
-  frozen.set_register(0, ADDR_FFE_PRE_INIT, 'h0001_0000);
-  frozen.write_register(10, ADDR_RETRAIN, 1);
-  drive(frozen, phases, events, 20);
-  expect_value("frozen FFE tap 3 after a RETRAIN", 327680, frozen.coef_value(
-               COEF_UNIT_FFE, 0, 0, FFE_CURSOR - 1));
-
-  // FFE step 4 from the reset taps: y0[0] = rnd(300 + 1.25 * 201) = 551, e0[0] = 39, e0[1] = -55
-  adapting.load_coef(0, COEF_UNIT_GAIN, 0, 0, 0, 65536);
-  adapting.set_slicer_mode(0, int'(SLICER_PAM5));
-  adapting.set_adapt_ctrl(0, SOFTWARE | (1 << ADAPT_FFE));
-  adapting.set_adapt_step(0, step_field(ADAPT_FFE, 4));
-  events = '{port_event(0, 0, 0, 300), port_event(0, 0, 1, 201)};
-  step_model(adapting, events, 9);
-  expect_value("e0[0] with the reset tap 3", 39, adapting.slicer_error(0, 0));
-  expect_value("e0[1] with the reset tap 3", -55, adapting.slicer_error(0, 1));
-  expect_value("C0[3] from 327680 by rnde(39 * 201, 4)", 327190, adapting.coef_value(
-               COEF_UNIT_FFE, 0, 0, FFE_CURSOR - 1));
-  expect_value("C0[5] by rnde(-55 * 300, 4)", 1031, adapting.coef_value(
-               COEF_UNIT_FFE, 0, 0, FFE_CURSOR + 1));
-  expect_value("C0[4] main tap kept", 262144, adapting.coef_value(COEF_UNIT_FFE, 0, 0, FFE_CURSOR));
 endtask
 
 // Symbols 40 to 43 of pairs 0 to 2 at unity gain with the main tap alone, pair 1 negated
@@ -1374,8 +1325,9 @@ task automatic polarity_cases();
 endtask
 
 // Status registers for the polarity rules: thresholds that every pair meets, short holds
-function automatic void polarity_status(bgt_ref_model model, int status_pairs, int ok_hold);
-  model.set_register(0, ADDR_ADAPT_CTRL, SOFTWARE);
+function automatic void polarity_status(bgt_ref_model model, int status_pairs, int ok_hold,
+                                        bit software = 1);
+  model.set_register(0, ADDR_ADAPT_CTRL, software ? SOFTWARE : 0);
   model.set_register(0, ADDR_AVERAGE, 'h00F0_088A | (status_pairs << 16));
   model.set_register(0, ADDR_SIGNAL_PAM5, 0);
   model.set_register(0, ADDR_MSE_OK_PAM5, 'h7FFF_FFFF);
@@ -1400,7 +1352,6 @@ task automatic polarity_status_cases();
   // Pairs 0 and 1 at 400 decide +2, so v = 1600 and OK comes 8 cycles after cycle 9
   polarity_status(negated, 'h3, 8);
   negated.load_coef(100, COEF_UNIT_FFE, 1, 0, FFE_CURSOR, -262144);
-  negated.load_coef(100, COEF_UNIT_FFE, 1, 0, FFE_CURSOR - 1, 0);
   drive(negated, phases, events, 16);
   expect_value("status held in cycle 17", 0, int'(negated.loc_rcvr_status()));
   drive(negated, phases, events, 17);
@@ -1481,4 +1432,169 @@ task automatic holdoff_pause_cases();
   drive(outside, phases, rail_events, 49);
   expect_value("status held in cycle 50, held-off pair not counted", 1,
                int'(outside.loc_rcvr_status()));
+endtask
+
+// Pair 1 of the polarity status run negated by its main tap, with the schedule adapting nothing
+function automatic void negated_setup(bgt_ref_model model, int negate_cycle, bit software);
+  polarity_status(model, 'h3, 8, software);
+  model.set_register(0, ADDR_STEP_CTRL + 8 * 15, 'h0000_2000);
+  model.load_coef(negate_cycle, COEF_UNIT_FFE, 1, 0, FFE_CURSOR, -262144);
+endfunction
+
+function automatic int main_tap(bgt_ref_model model, int pair);
+  return model.coef_value(COEF_UNIT_FFE, pair, 0, FFE_CURSOR);
+endfunction
+
+// A pair below 0 on A_pol for FAIL_HOLD cycles has its FFE, DFE and gain trim started again
+task automatic negated_pair_cases();
+  bgt_ref_model fired = new();
+  bgt_ref_model frozen = new();
+  bgt_ref_model software = new();
+  bgt_ref_model held = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  int words[NUM_PAIRS][LANES] = '{'{400, 400}, '{400, 400}, '{0, 0}, '{0, 0}};
+
+  $display("smoke: negated pair cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  constant_input(events, words, 600);
+
+  // Negated from cycle 100, A_pol of pair 1 below 0 from cycle 161, so the rule fires in 168
+  negated_setup(fired, 100, 0);
+  fired.load_coef(100, COEF_UNIT_FFE, 1, 0, FFE_CURSOR + 1, 640);
+  fired.load_coef(100, COEF_UNIT_DFE, 1, 0, 7, 2000);
+  fired.load_coef(100, COEF_UNIT_GAIN, 1, 0, 0, 65536);
+  fired.load_coef(100, COEF_UNIT_ECHO, 1, 0, 3, 5000);
+  fired.load_coef(100, COEF_UNIT_DFE, 0, 0, 7, 2000);
+  fired.load_coef(169, COEF_UNIT_DFE, 1, 0, 3, 1234);
+  expect_value("POLARITY[1] in cycle 160", 1498, int'(read_at(
+               fired, phases, events, 160, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[1] in cycle 161", -1708, int'(read_at(
+               fired, phases, events, 161, ADDR_POLARITY + 4)));
+  drive(fired, phases, events, 167);
+  expect_value("negated main tap in cycle 168", -262144, main_tap(fired, 1));
+  expect_value("status in cycle 168", 1, int'(fired.loc_rcvr_status()));
+  drive(fired, phases, events, 168);
+  expect_value("rule fired in cycle 168", 1, int'(fired.seq.negated_event[1]));
+  expect_value("pair 0 not fired", 0, int'(fired.seq.negated_event[0]));
+  expect_value("status dropped with the rule", 0, int'(fired.loc_rcvr_status()));
+  expect_value("main tap of pair 1 from FFE_MAIN_INIT", 262144, main_tap(fired, 1));
+  expect_value("FFE tap 5 of pair 1 cleared", 0, fired.coef_value(
+               COEF_UNIT_FFE, 1, 0, FFE_CURSOR + 1));
+  expect_value("DFE tap 7 of pair 1 cleared", 0, fired.coef_value(COEF_UNIT_DFE, 1, 0, 7));
+  expect_value("gain trim of pair 1 from GAIN_INIT", 196608, fired.coef_value(
+               COEF_UNIT_GAIN, 1, 0, 0));
+  expect_value("DFE tap 3 of pair 1 loaded in the same cycle", 1234, fired.coef_value(
+               COEF_UNIT_DFE, 1, 0, 3));
+  expect_value("echo tap of pair 1 kept", 5000, fired.coef_value(COEF_UNIT_ECHO, 1, 0, 3));
+  expect_value("DFE tap 7 of pair 0 kept", 2000, fired.coef_value(COEF_UNIT_DFE, 0, 0, 7));
+  expect_value("POLARITY[1] after the rule", 0, int'(read_at(
+               fired, phases, events, 169, ADDR_POLARITY + 4)));
+  expect_value("MSE[1] after the rule", 'h7FFF_FFFF, int'(read_at(
+               fired, phases, events, 169, ADDR_MSE + 4)));
+  expect_value("SIGNAL[1] kept with SIGNAL[0]", int'(read_at(fired, phases, events, 169, ADDR_SIGNAL
+               )), int'(read_at(fired, phases, events, 169, ADDR_SIGNAL + 4)));
+
+  // The symbols read by the FFE before cycle 169 are still negated, so A_pol restarts from 0 with
+  // v = -1600: -1600, then -1600 + rshift(-409600 + 1600, 8) = -3194
+  expect_value("POLARITY[1] one cycle after the rule", -3194, int'(read_at(
+               fired, phases, events, 170, ADDR_POLARITY + 4)));
+
+  // A frozen FFE keeps its taps while the DFE and gain trim start again
+  negated_setup(frozen, 100, 0);
+  frozen.set_register(0, ADDR_FREEZE, 1 << ADAPT_FFE);
+  frozen.load_coef(100, COEF_UNIT_DFE, 1, 0, 7, 2000);
+  drive(frozen, phases, events, 168);
+  expect_value("frozen main tap kept", -262144, main_tap(frozen, 1));
+  expect_value("DFE tap 7 cleared beside a frozen FFE", 0, frozen.coef_value(COEF_UNIT_DFE, 1, 0, 7
+               ));
+
+  // Software mode until cycle 200 restarts the run, so the rule fires 8 cycles later, in 207
+  negated_setup(software, 100, 1);
+  software.set_register(200, ADDR_ADAPT_CTRL, 0);
+  drive(software, phases, events, 199);
+  expect_value("main tap kept in software mode", -262144, main_tap(software, 1));
+  expect_value("POLARITY[1] kept negative in software mode", 1, int'(read_at(
+               software, phases, events, 200, ADDR_POLARITY + 4) >> 31));
+  drive(software, phases, events, 206);
+  expect_value("main tap in cycle 207", -262144, main_tap(software, 1));
+  drive(software, phases, events, 207);
+  expect_value("main tap after software mode ends", 262144, main_tap(software, 1));
+
+  // DATA runs steps 13, 14 and 15 from cycles 4, 261 and 518, step 14 holding the status.
+  // Negated from cycle 179, A_pol is below 0 from cycle 257, so the run holds 4 over step 14 and
+  // the rule fires in cycle 521, not 168 + 353 or 525.
+  negated_setup(held, 179, 0);
+  held.set_register(0, ADDR_SCHED_START, 'h0F8F_0D30);
+  held.set_register(0, ADDR_STEP_CTRL + 8 * 13, 'h0001_0000);
+  held.set_register(0, ADDR_STEP_CTRL + 8 * 14, 'h0001_0800);
+  expect_value("POLARITY[1] in cycle 256", 960, int'(read_at(
+               held, phases, events, 256, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[1] in cycle 257", -2242, int'(read_at(
+               held, phases, events, 257, ADDR_POLARITY + 4)));
+  expect_value("STEP in cycle 261", 14, status_step(read_at(held, phases, events, 261, ADDR_STATUS)
+               ));
+  expect_value("STEP in cycle 518", 15, status_step(read_at(held, phases, events, 518, ADDR_STATUS)
+               ));
+  drive(held, phases, events, 517);
+  expect_value("run held over the status-hold step", 4, held.seq.negated_run[1]);
+  expect_value("main tap kept through the held step", -262144, main_tap(held, 1));
+  drive(held, phases, events, 520);
+  expect_value("main tap in cycle 521", -262144, main_tap(held, 1));
+  drive(held, phases, events, 521);
+  expect_value("main tap after the paused run", 262144, main_tap(held, 1));
+endtask
+
+// Sequencer events counted at the end of their own cycle
+task automatic event_count_cases();
+  bgt_ref_model overload = new();
+  bgt_ref_model maxwait = new();
+  bgt_ref_model retrain = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: event count cases");
+
+  // A rail sample on pair 0 in cycle 30 starts the hold-off in cycle 37
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  events = '{port_event(30, 0, 0, 511)};
+  expect_value("CNT_OVERLOAD[0] read in cycle 37", 0, int'(read_at(
+               overload, phases, events, 37, ADDR_CNT_OVERLOAD)));
+  expect_value("STICKY read in cycle 37", 0, int'(read_at(overload, phases, events, 37, ADDR_STICKY
+               )));
+  expect_value("CNT_OVERLOAD[0] read in cycle 38", 1, int'(read_at(
+               overload, phases, events, 38, ADDR_CNT_OVERLOAD)));
+  expect_value("STICKY.OVERLOAD[0] read in cycle 38", 'h100, int'(read_at(
+               overload, phases, events, 38, ADDR_STICKY)));
+
+  // MAXWAIT 1 in SILENT from cycle 5 expires at the end of cycle 262
+  maxwait.set_register(0, ADDR_TIMERS, 'h0001_0000);
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(4, PHASE_SILENT)};
+  events = '{};
+  expect_value("CNT_MAXWAIT read in cycle 262", 0, int'(read_at(
+               maxwait, phases, events, 262, ADDR_CNT_MAXWAIT)));
+  expect_value("STICKY read in cycle 262", 0, int'(read_at(maxwait, phases, events, 262, ADDR_STICKY
+               )));
+  expect_value("CNT_MAXWAIT read in cycle 263", 1, int'(read_at(
+               maxwait, phases, events, 263, ADDR_CNT_MAXWAIT)));
+  expect_value("STICKY.MAXWAIT read in cycle 263", 1, int'(read_at(
+               maxwait, phases, events, 263, ADDR_STICKY)));
+
+  // OK from cycle 4 with no counted pair, then a RETRAIN that drops it at the end of cycle 17
+  retrain.set_register(0, ADDR_AVERAGE, 'h0000_088A);
+  retrain.set_register(0, ADDR_STATUS_HOLD, 'h0001_0001);
+  retrain.set_register(0, ADDR_TIMERS, 0);
+  retrain.write_register(16, ADDR_RETRAIN, 1);
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  drive(retrain, phases, events, 16);
+  expect_value("status in cycle 17", 1, int'(retrain.loc_rcvr_status()));
+  expect_value("CNT_RETRAIN read in cycle 17", 0, int'(read_at(
+               retrain, phases, events, 17, ADDR_CNT_RETRAIN)));
+  expect_value("STICKY read in cycle 17", 0, int'(read_at(retrain, phases, events, 17, ADDR_STICKY
+               )));
+  expect_value("CNT_RETRAIN read in cycle 18", 1, int'(read_at(
+               retrain, phases, events, 18, ADDR_CNT_RETRAIN)));
+  expect_value("status in cycle 18", 0, int'(retrain.loc_rcvr_status()));
+  expect_value("STICKY.RETRAIN read in cycle 18", 2, int'(read_at(
+               retrain, phases, events, 18, ADDR_STICKY)));
 endtask

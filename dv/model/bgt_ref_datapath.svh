@@ -3,7 +3,6 @@
 class bgt_ref_datapath;
 
   localparam int RING = 256;
-  localparam int PRE_TAP_RESET = 'h0005_0000;
 
   // Cycles, after the port cycle of an event, at whose end it is counted
   localparam int ILLEGAL_TX_COUNT_CYCLE = 1;
@@ -75,8 +74,7 @@ class bgt_ref_datapath;
         for (int tap = 0; tap < NEXT_TAPS; tap++) next_coef[pair][filter][tap] = 0;
       end
       for (int tap = 0; tap < FFE_TAPS; tap++) ffe_coef[pair][tap] = 0;
-      ffe_coef[pair][FFE_CURSOR]   = int'(FFE_MAIN_RESET);
-      ffe_coef[pair][FFE_CURSOR-1] = PRE_TAP_RESET;
+      ffe_coef[pair][FFE_CURSOR] = int'(FFE_MAIN_RESET);
       for (int tap = 0; tap < DFE_TAPS; tap++) dfe_coef[pair][tap] = 0;
       for (int index = 0; index < RING; index++) begin
         adc[pair][index] = 0;
@@ -407,7 +405,7 @@ class bgt_ref_datapath;
   endfunction
 
   // Reinitialize the unit_mask of one pair
-  function void reinit_pair(int pair, int unit_mask, int ffe_main, int ffe_pre, int gain);
+  function void reinit_pair(int pair, int unit_mask, int ffe_main, int gain);
     if (has_unit(unit_mask, ADAPT_ECHO)) begin
       for (int tap = 0; tap < EC_TAPS; tap++) echo_coef[pair][tap] = 0;
     end
@@ -418,8 +416,7 @@ class bgt_ref_datapath;
     end
     if (has_unit(unit_mask, ADAPT_FFE)) begin
       for (int tap = 0; tap < FFE_TAPS; tap++) ffe_coef[pair][tap] = 0;
-      ffe_coef[pair][FFE_CURSOR]   = ffe_main;
-      ffe_coef[pair][FFE_CURSOR-1] = ffe_pre;
+      ffe_coef[pair][FFE_CURSOR] = ffe_main;
     end
     if (has_unit(unit_mask, ADAPT_DFE)) begin
       for (int tap = 0; tap < DFE_TAPS; tap++) dfe_coef[pair][tap] = 0;

@@ -263,12 +263,13 @@ class bgt_ref_model extends bgt_ref_datapath;
     counter(kind, pair).clear(clear_cycle);
   endfunction
 
-  // Count an event of this cycle, with its STICKY bit
-  function void count_event(bgt_count_kind_e kind, int pair, int sticky_bit);
+  // Count an event of this cycle at the end of cycle + delay, with its STICKY bit
+  function void count_event(bgt_count_kind_e kind, int pair, int sticky_bit,
+                            int delay = EVENT_COUNT_CYCLE);
     bgt_sticky_change_t change;
-    counter(kind, pair).add(cycle + EVENT_COUNT_CYCLE);
+    counter(kind, pair).add(cycle + delay);
     if (sticky_bit < 0) return;
-    change.cycle = cycle + EVENT_COUNT_CYCLE;
+    change.cycle = cycle + delay;
     change.bits  = 1 << sticky_bit;
     sticky_sets.push_back(change);
   endfunction
@@ -366,10 +367,12 @@ class bgt_ref_model extends bgt_ref_datapath;
     agc.step(regs, cycle, seq.agc_mode, adc_in, afe_load, seq.loop_reinit);
 
     // Events of this cycle
-    if (seq.maxwait_event) count_event(COUNT_MAXWAIT, 0, STICKY_MAXWAIT);
-    if (seq.retrain_event) count_event(COUNT_RETRAIN, 0, STICKY_RETRAIN);
+    // The sequencer forms its maxwait, retrain and overload events in the cycle in which they
+    // act, so these three count at the end of that cycle and not one cycle later.
+    if (seq.maxwait_event) count_event(COUNT_MAXWAIT, 0, STICKY_MAXWAIT, 0);
+    if (seq.retrain_event) count_event(COUNT_RETRAIN, 0, STICKY_RETRAIN, 0);
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      if (seq.overload_event[pair]) count_event(COUNT_OVERLOAD, pair, STICKY_OVERLOAD + pair);
+      if (seq.overload_event[pair]) count_event(COUNT_OVERLOAD, pair, STICKY_OVERLOAD + pair, 0);
     end
     if (timing.slip_forward) count_event(COUNT_SLIP_FWD, 0, -1);
     if (timing.slip_backward) count_event(COUNT_SLIP_BACK, 0, -1);
@@ -383,7 +386,6 @@ class bgt_ref_model extends bgt_ref_datapath;
     int n = cycle - LMS_UPDATE_CYCLE;
     int freeze = regs.freeze_units();
     int ffe_main = regs.signed_field(ADDR_FFE_MAIN_INIT, 0, FFE_COEF_W);
-    int ffe_pre = regs.signed_field(ADDR_FFE_PRE_INIT, 0, FFE_COEF_W);
     int gain = int'(regs.field(ADDR_GAIN_INIT, 0, GAIN_COEF_W));
     bit compensate = agc.compensate && !has_unit(freeze, ADAPT_GAIN);
 
@@ -396,7 +398,7 @@ class bgt_ref_model extends bgt_ref_datapath;
       adapt_pair(pair, n, seq.adapt_units[pair], seq.adapt_residual,
                  compensate && compensation_clamped);
       if (compensate) gain_coef[pair] = compensated;
-      reinit_pair(pair, seq.reinit_units, ffe_main, ffe_pre, gain);
+      reinit_pair(pair, seq.reinit_units | seq.negated_units[pair], ffe_main, gain);
     end
     apply_loads(cycle + 1);
   endfunction

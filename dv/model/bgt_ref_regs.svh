@@ -8,7 +8,6 @@ localparam int ADDR_AFE = 'h00C;
 localparam int ADDR_SHAPER = 'h010;
 localparam int ADDR_DESKEW = 'h014;
 localparam int ADDR_CANCEL_SHIFT = 'h018;
-localparam int ADDR_FFE_PRE_INIT = 'h01C;
 localparam int ADDR_COEF_ADDR = 'h020;
 localparam int ADDR_COEF_WDATA = 'h024;
 localparam int ADDR_COEF_RDATA = 'h028;
@@ -145,7 +144,6 @@ function automatic int unsigned register_mask(int offset);
     ADDR_CANCEL_SHIFT:      return 'h0000_FFFF;
     ADDR_COEF_ADDR:         return 'h0007_337F;
     ADDR_COEF_WDATA:        return 'h00FF_FFFF;
-    ADDR_FFE_PRE_INIT:      return 'h000F_FFFF;
     ADDR_FFE_MAIN_INIT:     return 'h000F_FFFF;
     ADDR_GAIN_INIT:         return 'h000F_FFFF;
     ADDR_ADAPT_CTRL:        return 'h8000_077F;
@@ -182,7 +180,6 @@ function automatic int unsigned register_reset(int offset);
   case (offset)
     ADDR_AFE:               return 'h0000_2000;
     ADDR_SHAPER:            return 'h0000_2060;
-    ADDR_FFE_PRE_INIT:      return 'h0005_0000;
     ADDR_FFE_MAIN_INIT:     return 'h0004_0000;
     ADDR_GAIN_INIT:         return 'h0003_0000;
     ADDR_TIMING_GAIN:       return 'h0005_9CA4;
@@ -245,9 +242,9 @@ function automatic int unsigned register_store(int offset, int unsigned data);
         end
       end
     end
-    ADDR_FFE_PRE_INIT, ADDR_FFE_MAIN_INIT: begin
-      longint tap = longint'(signed'(value[FFE_COEF_W-1:0]));
-      value = unsigned'(coef_clamp(COEF_UNIT_FFE, tap)) & 'h000F_FFFF;
+    ADDR_FFE_MAIN_INIT: begin
+      longint main = longint'(signed'(value[FFE_COEF_W-1:0]));
+      value = unsigned'(coef_clamp(COEF_UNIT_FFE, main)) & 'h000F_FFFF;
     end
     ADDR_GAIN_INIT: value = unsigned'(coef_clamp(COEF_UNIT_GAIN, longint'(value)));
     default: ;

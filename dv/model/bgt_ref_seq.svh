@@ -24,6 +24,7 @@ class bgt_ref_seq;
   int          maxwait_count;
   int          good_run;
   int          fail_run        [NUM_PAIRS];
+  int          negated_run     [NUM_PAIRS];
   int          far_run;
 
   // Overload hold-off
@@ -50,12 +51,14 @@ class bgt_ref_seq;
 
   // Restarts at the end of the current cycle
   int          reinit_units;
+  int          negated_units   [NUM_PAIRS];
   bit          loop_reinit;
 
   // Events of the current cycle
   bit          maxwait_event;
   bit          retrain_event;
   bit          overload_event  [NUM_PAIRS];
+  bit          negated_event   [NUM_PAIRS];
 
   function new();
     reset();
@@ -84,6 +87,9 @@ class bgt_ref_seq;
     coast_due = 0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       fail_run[pair] = 0;
+      negated_run[pair] = 0;
+      negated_units[pair] = 0;
+      negated_event[pair] = 0;
       foreach (rail[pair][index]) rail[pair][index] = 0;
       holdoff_previous[pair] = 0;
       holdoff_run[pair] = 0;
@@ -249,6 +255,14 @@ class bgt_ref_seq;
     end
     ok_fires = !good_paused && fires(good_run, good_all, ok_hold);
 
+    // Negated pairs, evaluated outside IDLE and software mode, and not in a held step
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      bit negative = average_polarity[pair] < 0;
+      negated_event[pair] = !idle && !software && !status_hold &&
+          fires(negated_run[pair], negative, fail_hold);
+      negated_units[pair] = negated_event[pair] ? EQUALIZER_UNITS & ~freeze : 0;
+    end
+
     // Loc_rcvr_status
     restart = changed || expiry || retrain;
     forced = idle || retrain || expiry ||
@@ -268,6 +282,13 @@ class bgt_ref_seq;
     end else if (!status_hold) begin
       if (!good_paused) good_run = advance(good_run, good_all);
       foreach (fail_run[pair]) fail_run[pair] = advance(fail_run[pair], failing[pair]);
+    end
+
+    // Negated-pair runs follow the failing runs, and restart in software mode and on firing
+    foreach (negated_run[pair]) begin
+      if (forced || restart || software || negated_event[pair]) negated_run[pair] = 0;
+      else if (!status_hold)
+        negated_run[pair] = advance(negated_run[pair], average_polarity[pair] < 0);
     end
     retrain_event = status && !next_status && phase_now == int'(PHASE_DATA);
     status = next_status;
@@ -295,6 +316,10 @@ class bgt_ref_seq;
           average_polarity[pair] =
               average_step(average_polarity[pair], product * 256, POLARITY_SHIFT);
         end
+      end
+      if (negated_event[pair]) begin
+        average_mse[pair] = AVERAGE_TOP;
+        average_polarity[pair] = 0;
       end
       if (restart_averages) begin
         average_mse[pair] = AVERAGE_TOP;
