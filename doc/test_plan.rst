@@ -157,8 +157,8 @@ run, the status rules and the maxwait timer at their reset register values.
 There is no overload in the model, so no hold-off is modelled, and phase changes
 and schedule restarts take effect at 4-cycle boundaries.
 
-The FFE starts as in the block, with the main tap at 1.0 and tap ``P-1`` at the
-reset FFE_PRE_INIT of 1.25, at reset and at every reinitialization. The
+The FFE starts as in the block, with the main tap at 1.0 and every other tap
+at 0, at reset and at every reinitialization. The
 sequencer of this model has no polarity average, so its status rules are those
 of ``A_mse`` and ``A_sig`` alone.
 
@@ -375,11 +375,15 @@ cycle by cycle. Nothing is rounded.
 
 Beside the three averages the model keeps the polarity average ``A_pol`` of
 every pair, in ADC LSB times level (POLARITY / 256), with the good, failing and
-pause rules of Loc_rcvr_status. The FFE starts with tap ``P-1`` at FFE_PRE_INIT
-(``--register ffe_pre_init=...``) at reset and at every reinitialization. For
+pause rules of Loc_rcvr_status, and it applies the negated-pair rule, which
+starts the FFE, DFE and gain trim of a pair again after FAIL_HOLD cycles of
+negative ``A_pol``. The study register ``ffe_pre_init`` sets the start of tap
+``P-1`` at reset and at every reinitialization (0 as in the block, for example
+``--register ffe_pre_init=0x50000`` for 1.25). For
 every start-up the records give ``negative_qualified``, which is set when a
 counted pair ever met the MSE and signal thresholds with ``A_pol`` below zero
-outside IDLE, and ``ok_polarity``, the lowest ``A_pol`` of the counted pairs
+outside IDLE, ``negated_restarts``, the number of times the negated-pair rule
+fired, and ``ok_polarity``, the lowest ``A_pol`` of the counted pairs
 at the OK that the start-up time is taken at. The study prints the points with
 ``negative_qualified`` set after its summary.
 
@@ -1060,7 +1064,13 @@ Register, reset and rule tests
        pair 2 goes negative, and with MSE_FAIL_PAM5 at its top the pair fails on
        it alone and drops the status in DATA. For 600 cycles after that the
        status stays NOT_OK while a monitor of the reference model finds every
-       other rule met for more than OK_HOLD cycles in a row
+       other rule met for more than OK_HOLD cycles in a row, and the
+       negated-pair rule does not fire under ADAPT_CTRL.SOFTWARE. Then
+       STEP_CTRL 15 adapts nothing, software mode ends and a RETRAIN with every
+       unit frozen restarts the averages. The rule must fire exactly FAIL_HOLD
+       cycles after ``A_pol`` of pair 2 goes below 0 again, restart its
+       ``A_pol`` and ``A_mse``, and leave its FFE, DFE and gain trim at their
+       initial values when they are read back
    * - ``holdoff_pause``
      - the same link with every unit frozen, OK_HOLD 1024 and a RETRAIN, then
        four isolated rail samples on pair 2 during the hold. The good run

@@ -12,7 +12,6 @@ package bgt_tb_pkg;
   localparam int REG_SHAPER = 'h010;
   localparam int REG_DESKEW = 'h014;
   localparam int REG_CANCEL_SHIFT = 'h018;
-  localparam int REG_FFE_PRE_INIT = 'h01C;
   localparam int REG_COEF_ADDR = 'h020;
   localparam int REG_COEF_WDATA = 'h024;
   localparam int REG_COEF_RDATA = 'h028;
@@ -73,7 +72,6 @@ package bgt_tb_pkg;
   localparam int DFE_LIMIT = 524255;
   localparam int GAIN_LIMIT = 1048567;
   localparam int FFE_MAIN_STORED = 262144;
-  localparam int FFE_PRE_STORED = 327680;
   localparam int GAIN_STORED = 196608;
 
   // Testbench geometry
@@ -268,7 +266,6 @@ package bgt_tb_pkg;
 
   function automatic int coef_reset_value(int unit, int tap);
     if (unit == 2 && tap == FFE_CURSOR) return FFE_MAIN_STORED;
-    if (unit == 2 && tap == FFE_CURSOR - 1) return FFE_PRE_STORED;
     if (unit == 4) return GAIN_STORED;
     return 0;
   endfunction

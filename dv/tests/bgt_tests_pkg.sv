@@ -10,7 +10,6 @@ package bgt_tests_pkg;
 
   // Identifier and register offsets of the current map
   localparam int unsigned BLOCK_ID = 32'h4247_5402;
-  localparam int ADDR_FFE_PRE_INIT = 'h01C;
   localparam int ADDR_FFE_MAIN_INIT = 'h034;
   localparam int ADDR_GAIN_INIT = 'h038;
   localparam int ADDR_RETRAIN = 'h03C;
@@ -65,7 +64,6 @@ package bgt_tests_pkg;
 
   function automatic int reset_word(int unit, int tap);
     if (unit == 2 && tap == FFE_CURSOR) return FFE_MAIN_STORED;
-    if (unit == 2 && tap == FFE_CURSOR - 1) return FFE_PRE_STORED;
     if (unit == 4) return GAIN_RESET_STORED;
     return 0;
   endfunction
@@ -551,13 +549,12 @@ package bgt_tests_pkg;
     env.reset_dut(6);
     software_control(env);
 
-    // Reset values of one pair, FFE taps 3 and 4 and the gain trim of all
+    // Reset values of one pair, main tap and gain trim of all
     pair_checked = env.rng.range(0, NUM_PAIRS - 1);
     mismatches   = 0;
     foreach (slots[index]) begin
       slot = slots[index];
-      if (slot.pair == pair_checked || env.long_run || slot.unit == 4 ||
-          (slot.unit == 2 && (slot.tap == FFE_CURSOR || slot.tap == FFE_CURSOR - 1))) begin
+      if (slot.pair == pair_checked || env.long_run || slot.unit == 4 || (slot.unit == 2 && slot.tap == FFE_CURSOR)) begin
         env.read_coef(slot.unit, slot.pair, slot.filter, slot.tap, value);
         if (value != reset_word(slot.unit, slot.tap)) begin
           mismatches++;
@@ -651,7 +648,6 @@ package bgt_tests_pkg;
     env.expect_reg(REG_SHAPER, SHAPER_RESET);
     env.expect_reg(REG_DESKEW, 0);
     env.expect_reg(REG_CANCEL_SHIFT, 0);
-    env.expect_reg(ADDR_FFE_PRE_INIT, 32'h0005_0000);
     env.expect_reg(REG_COEF_ADDR, 0);
     env.expect_reg(REG_COEF_WDATA, 0);
     env.expect_reg(REG_COEF_RDATA, 0);
@@ -707,7 +703,7 @@ package bgt_tests_pkg;
     env.write_reg(REG_COEF_RDATA, 32'h1234, 1'b1);
     env.write_reg(ADDR_POLARITY + 12, 32'h1234, 1'b1);
     env.expect_reg(REG_ID, BLOCK_ID);
-    invalid = '{'h0AC, 'h118, 'h11C, 'h128, 'h13C, 'h154, 'h180, 'h280, 'h7FC, 'hFFC};
+    invalid = '{'h01C, 'h0AC, 'h118, 'h11C, 'h128, 'h13C, 'h154, 'h180, 'h280, 'h7FC, 'hFFC};
     foreach (invalid[index]) begin
       env.read_reg(invalid[index], value, 1'b1);
       env.write_reg(invalid[index], 32'hFFFF_FFFF, 1'b1);
@@ -831,8 +827,6 @@ package bgt_tests_pkg;
       env.expect_reg(REG_DESKEW, 0);
       env.read_coef(2, round, 0, FFE_CURSOR, coef);
       env.check(coef == FFE_MAIN_STORED, "FFE main tap not at its reset value after reset");
-      env.read_coef(2, round, 0, FFE_CURSOR - 1, coef);
-      env.check(coef == FFE_PRE_STORED, "FFE tap 3 not at its reset value after reset");
       env.read_coef(4, round, 0, 0, coef);
       env.check(coef == GAIN_RESET_STORED, "gain trim not at its reset value after reset");
       env.read_coef(0, round, 0, 3, coef);

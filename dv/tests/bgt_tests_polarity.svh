@@ -11,6 +11,9 @@
   localparam int PAUSE_FIRST_RAIL = 200;
   localparam int PAUSE_RAIL_SPACING = 150;
   localparam int PAUSE_LIMIT = 4000;
+  localparam int NEGATED_FAIL_HOLD = 64;
+  localparam int NEGATED_LIMIT = 400;
+  localparam int unsigned STEP_ADAPT_NOTHING = 32'h0000_2000;
 
   function automatic bit rail_word(logic [ADC_W-1:0] word);
     return word == 10'h1FF || word == 10'h200;
@@ -39,6 +42,13 @@
     int longest_blocked;
     int high_cycles;
 
+    // Negated-pair rule of the model: start of the current negative A_pol run of the pair, and
+    // the cycles in which the rule fired with the run start and the averages it left
+    longint negative_start;
+    longint fire_cycles[$];
+    longint fire_starts[$];
+    bit fire_restarts_bad;
+
     function new(bgt_tb_env environment, int watched_pair);
       env = environment;
       pair = watched_pair;
@@ -57,6 +67,10 @@
       blocked_run = 0;
       longest_blocked = 0;
       high_cycles = 0;
+      negative_start = -1;
+      fire_cycles.delete();
+      fire_starts.delete();
+      fire_restarts_bad = 1'b0;
     endfunction
 
     task run();
@@ -109,6 +123,17 @@
       // Good run of the model: one good cycle held in q + 1 means that q was the first
       if (run_start < 0 && model.seq.good_run == 1) run_start = cycle;
       else if (run_start >= 0 && status_rise < 0 && model.seq.good_run == 0) run_breaks++;
+
+      // Firings of the negated-pair rule. The event is that of cycle q, the averages those held
+      // in q + 1, so the pair must show A_pol 0 and A_mse at its top.
+      if (model.seq.negated_event[pair]) begin
+        fire_cycles.push_back(cycle);
+        fire_starts.push_back(negative_start);
+        if (model.seq.average_polarity[pair] != 0 || model.seq.average_mse[pair] != AVERAGE_MAX_VALUE)
+          fire_restarts_bad = 1'b1;
+      end
+      if (model.seq.average_polarity[pair] >= 0) negative_start = -1;
+      else if (negative_start < 0) negative_start = cycle + 1;
 
       // Longest stretch that only the negative A_pol of the pair keeps from OK
       if (blocked_by_polarity(model)) begin
@@ -209,6 +234,59 @@
     env.check(watch.longest_blocked > POLARITY_OK_HOLD,
               "the other rules did not allow OK for an OK_HOLD span");
     env.check(watch.high_cycles == 0, "the status went OK with a pair of negative A_pol counted");
+    env.check(watch.fire_cycles.size() == 0, "the negated-pair rule fired in software mode");
+    test_negated_restart(env, watch);
+  endtask
+
+  // The schedule in control with nothing adapting: after a RETRAIN the negated pair goes below 0
+  // on A_pol again, and FAIL_HOLD cycles later its FFE, DFE and gain trim start again
+  task automatic test_negated_restart(bgt_tb_env env, polarity_watch watch);
+    longint retrain_cycle;
+    longint fired;
+    longint started;
+    int mismatches;
+    int value;
+    env.note("schedule in control, step 15 adapting nothing, RETRAIN with every unit frozen");
+    env.write_reg(ADDR_STEP_CTRL + 8 * 15, STEP_ADAPT_NOTHING);
+    env.write_reg(REG_FREEZE, FREEZE_GLOBAL);
+    env.write_reg(REG_ADAPT_CTRL, 0);
+    watch.clear();
+    watch.armed = 1'b1;
+    env.write_reg(ADDR_RETRAIN, 1);
+    retrain_cycle = completed_cycle(env);
+    env.write_reg(REG_FREEZE, 0);
+    while (watch.fire_cycles.size() == 0 && completed_cycle(env) < retrain_cycle + NEGATED_LIMIT)
+      env.cycles(1);
+    watch.armed = 1'b0;
+    if (watch.fire_cycles.size() == 0) begin
+      env.fail($sformatf("the negated-pair rule did not fire within %0d cycles of the RETRAIN",
+                         NEGATED_LIMIT));
+      return;
+    end
+    fired = watch.fire_cycles[0];
+    started = watch.fire_starts[0];
+    env.note($sformatf("RETRAIN in cycle %0d, A_pol of pair %0d below 0 from cycle %0d, rule fired in cycle %0d",
+                       retrain_cycle, POLARITY_PAIR, started, fired));
+    env.check(started >= 0 && fired == started + NEGATED_FAIL_HOLD - 1, $sformatf(
+              "the rule fired %0d cycles after A_pol went below 0, expected %0d",
+              fired - started + 1, NEGATED_FAIL_HOLD));
+    env.check(!watch.fire_restarts_bad, "the rule left A_pol or A_mse of the pair unrestarted");
+
+    // FFE, DFE and gain trim of the pair at their initial values
+    mismatches = 0;
+    for (int tap = 0; tap < FFE_TAPS; tap++) begin
+      env.read_coef(2, POLARITY_PAIR, 0, tap, value);
+      if (value != reset_word(2, tap)) mismatches++;
+    end
+    for (int tap = 0; tap < DFE_TAPS; tap++) begin
+      env.read_coef(3, POLARITY_PAIR, 0, tap, value);
+      if (value != 0) mismatches++;
+    end
+    env.read_coef(4, POLARITY_PAIR, 0, 0, value);
+    if (value != GAIN_RESET_STORED) mismatches++;
+    env.note($sformatf("pair %0d after the rule: %0d of %0d coefficients off their expected values",
+                       POLARITY_PAIR, mismatches, FFE_TAPS + DFE_TAPS + 1));
+    env.check(mismatches == 0, "the FFE, DFE and gain trim of the negated pair did not start again");
   endtask
 
   // Isolated rail samples on one pair during the OK hold pause the good run instead of restarting it

@@ -83,7 +83,6 @@
   localparam int unsigned AVERAGE_RESET = 32'h00FF_088A;
   localparam int unsigned SCHED_START_RESET = 32'h0F8F_0F30;
   localparam int unsigned MSE_OK_PAM5_RESET = 32'h0008_2000;
-  localparam int unsigned FFE_PRE_INIT_RESET = 32'h0005_0000;
   localparam int unsigned FFE_MAIN_INIT_RESET = 32'h0004_0000;
   localparam int unsigned GAIN_INIT_RESET = 32'h0003_0000;
   localparam int AVERAGE_MAX_VALUE = 32'h7FFF_FFFF;
@@ -191,8 +190,6 @@
     map.push_back(register_entry("SHAPER", -1, REG_SHAPER, ACCESS_RW, SHAPER_RESET, 32'h0000_7F7F));
     map.push_back(register_entry("DESKEW", -1, REG_DESKEW, ACCESS_RW, 0, 32'h0000_FFFF));
     map.push_back(register_entry("CANCEL_SHIFT", -1, REG_CANCEL_SHIFT, ACCESS_RW, 0, 32'h0000_FFFF));
-    map.push_back(register_entry("FFE_PRE_INIT", -1, ADDR_FFE_PRE_INIT, ACCESS_RW, FFE_PRE_INIT_RESET,
-                                 32'h000F_FFFF));
     map.push_back(register_entry("COEF_ADDR", -1, REG_COEF_ADDR, ACCESS_RW, 0, 32'h0007_337F));
     map.push_back(register_entry("COEF_WDATA", -1, REG_COEF_WDATA, ACCESS_RW, 0, 32'h00FF_FFFF));
     map.push_back(register_entry("COEF_RDATA", -1, REG_COEF_RDATA, ACCESS_RO, 0, 0));
@@ -304,7 +301,7 @@
         end
         return result;
       end
-      "FFE_PRE_INIT", "FFE_MAIN_INIT": begin
+      "FFE_MAIN_INIT": begin
         value = sign_extend(longint'(written), FFE_COEF_W);
         return int'(coef_clamp_int(2, value)) & 32'h000F_FFFF;
       end
@@ -700,15 +697,11 @@
     env.note("averages at shift 4, OK_HOLD and FAIL_HOLD 64 cycles, MINWAIT 256 cycles");
   endtask
 
-  // Gain trim at 1.0 and FFE tap 3 at 0 in every pair, now and after every reinitialization, so
-  // that the FFE output equals the ADC sample
+  // Gain trim at 1.0 in every pair, now and after every reinitialization, so that the FFE
+  // output equals the ADC sample
   task automatic unity_gain(bgt_tb_env env);
     env.write_reg(ADDR_GAIN_INIT, GAIN_UNITY_STORED);
-    env.write_reg(ADDR_FFE_PRE_INIT, 0);
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      env.load_coef(4, pair, 0, 0, GAIN_UNITY_STORED);
-      env.load_coef(2, pair, 0, FFE_CURSOR - 1, 0);
-    end
+    for (int pair = 0; pair < NUM_PAIRS; pair++) env.load_coef(4, pair, 0, 0, GAIN_UNITY_STORED);
   endtask
 
   // Reset in IDLE, then DATA under the schedule with the LEVELS signal until the status is OK
@@ -1181,9 +1174,8 @@
     return chosen;
   endfunction
 
-  function automatic int initial_value(int unit, int tap, int ffe_main, int ffe_pre, int gain);
+  function automatic int initial_value(int unit, int tap, int ffe_main, int gain);
     if (unit == 2 && tap == FFE_CURSOR) return ffe_main;
-    if (unit == 2 && tap == FFE_CURSOR - 1) return ffe_pre;
     if (unit == 4) return gain;
     return 0;
   endfunction
@@ -1200,13 +1192,12 @@
 
   // Frozen units keep their values, the others take the initial values
   task automatic check_restart(bgt_tb_env env, string label, coef_slot_list_t slots, int frozen,
-                               bit reinitialized, int ffe_main, int ffe_pre, int gain,
-                               ref int values[$]);
+                               bit reinitialized, int ffe_main, int gain, ref int values[$]);
     int expected[$];
     int seen[$];
     foreach (slots[index]) begin
       if (reinitialized && ((frozen >> slots[index].unit) & 1) == 0)
-        values[index] = initial_value(slots[index].unit, slots[index].tap, ffe_main, ffe_pre, gain);
+        values[index] = initial_value(slots[index].unit, slots[index].tap, ffe_main, gain);
       expected.push_back(values[index]);
     end
     read_coefficients(env, slots, seen);
@@ -1223,7 +1214,6 @@
     int kept_values[$];
     int frozen;
     int ffe_main;
-    int ffe_pre;
     int gain;
     int unsigned value;
     adc = new(env);
@@ -1242,10 +1232,8 @@
     // Software control with no unit adapting, so that every value is known
     software_control(env);
     ffe_main = 229376;
-    ffe_pre = -98304;
     gain = 73728;
     env.write_reg(ADDR_FFE_MAIN_INIT, ffe_main);
-    env.write_reg(ADDR_FFE_PRE_INIT, ffe_pre & 32'h000F_FFFF);
     env.write_reg(ADDR_GAIN_INIT, gain);
     env.write_reg(ADDR_TIMERS, (1 << 16) | 4);
     frozen = env.rng.range(1, 30);
@@ -1257,12 +1245,12 @@
     env.cycles(20);
     env.ctl_phase = int'(PHASE_DATA);
     env.cycles(20);
-    check_restart(env, "cold restart in IDLE", slots, frozen, 1'b1, ffe_main, ffe_pre, gain, values);
+    check_restart(env, "cold restart in IDLE", slots, frozen, 1'b1, ffe_main, gain, values);
 
     load_samples(env, slots, 'h1F, values);
     env.write_reg(ADDR_RETRAIN, 1);
     env.cycles(20);
-    check_restart(env, "RETRAIN", slots, frozen, 1'b1, ffe_main, ffe_pre, gain, values);
+    check_restart(env, "RETRAIN", slots, frozen, 1'b1, ffe_main, gain, values);
 
     load_samples(env, slots, 'h1F, values);
     env.write_reg(ADDR_CNT_MAXWAIT, 0);
@@ -1275,7 +1263,7 @@
                                     value));
     check_restart(env, "maxwait expiry in TRAINING", slots,
                   frozen | (1 << ADAPT_FFE) | (1 << ADAPT_DFE) | (1 << ADAPT_GAIN), 1'b1, ffe_main,
-                  ffe_pre, gain, values);
+                  gain, values);
 
     load_samples(env, slots, 'h1F, values);
     env.write_reg(REG_CTRL, CTRL_WARM_RESTART);
@@ -1283,7 +1271,7 @@
     env.cycles(20);
     env.ctl_phase = int'(PHASE_DATA);
     env.cycles(20);
-    check_restart(env, "warm restart in IDLE", slots, frozen, 1'b0, ffe_main, ffe_pre, gain, values);
+    check_restart(env, "warm restart in IDLE", slots, frozen, 1'b0, ffe_main, gain, values);
     env.write_reg(REG_CTRL, 0);
 
     // The schedule adapting the units that are not frozen, the others held through restarts
@@ -1324,7 +1312,7 @@
       kept_values.push_back(values[index]);
     end
     check_restart(env, "frozen units after schedule traffic and restarts", kept_slots, frozen,
-                  1'b0, ffe_main, ffe_pre, gain, kept_values);
+                  1'b0, ffe_main, gain, kept_values);
   endtask
 
   // Training that cannot converge: maxwait expiries at maxwait intervals and no hang, and none
@@ -1710,13 +1698,12 @@
              shift
              ));
 
-    // Every coefficient of the unit at its reset value, the gain trim at 1.0 and FFE tap 3 at 0
+    // Every coefficient of the unit at its reset value, the gain trim at 1.0
     slots = select_coefficients(1 << unit, 'hF);
     if (unit == 2) slots = slots.find(item) with (item.tap != FFE_CURSOR);
     read_coefficients(env, slots, start_value);
     foreach (slots[index]) begin
-      env.check(start_value[index] == ((unit == 4) ? GAIN_UNITY_STORED :
-                (unit == 2 && slots[index].tap == FFE_CURSOR - 1) ? 0 : reset_word(
+      env.check(start_value[index] == ((unit == 4) ? GAIN_UNITY_STORED : reset_word(
                 slots[index].unit, slots[index].tap)), $sformatf(
                 "%s pair %0d tap %0d starts at %0d", unit_name(unit), slots[index].pair,
                 slots[index].tap, start_value[index]));
