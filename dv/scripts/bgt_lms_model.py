@@ -64,9 +64,6 @@ RESET_SCHEDULE = [
 ]
 RESET_SCHED_START = 0x0F8F_0F30
 
-# Stored start of FFE tap P-1 at reset, FFE_PRE_INIT
-FFE_PRE_INIT = 0x0005_0000
-
 # Sequencer registers at their reset values
 MINWAIT_CYCLES = 0x0004 * 256
 MAXWAIT_CYCLES = 0x0400 * 256
@@ -231,11 +228,9 @@ class Receiver:
         self.reinitialize()
 
     def reinitialize(self):
-        # Set the FFE main tap to 1.0, tap P-1 to FFE_PRE_INIT, the gain trim to its start and
-        # everything else to zero
+        # Set the FFE main tap to 1.0, the gain trim to its start and everything else to zero
         self.ffe = np.zeros((PAIRS, FFE_TAPS))
         self.ffe[:, FFE_CURSOR] = 1.0
-        self.ffe[:, FFE_CURSOR - 1] = ffe_init_tap(FFE_PRE_INIT)
         self.gain = np.full(PAIRS, self.gain_init)
         self.cancel = np.zeros((PAIRS, self.taps))
         self.ffe_ring = np.repeat(self.ffe[None], RING, axis=0)
@@ -724,7 +719,8 @@ IDLE_CYCLES = 64
 # Register reset values used by the cycle model
 RESET_REGISTERS = {
     "ffe_main_init": 0x0004_0000,
-    "ffe_pre_init": FFE_PRE_INIT,
+    # Start of FFE tap P-1 for the start-up study only, the block has no such register
+    "ffe_pre_init": 0,
     "gain_init": 0x0003_0000,
     "afe_phase": 0,
     "afe_gain": 32,
@@ -958,6 +954,8 @@ class PortBatch:
         self.status = np.zeros(batch, dtype=bool)
         self.good_run = np.zeros((batch, PAIRS), dtype=np.int64)
         self.fail_run = np.zeros((batch, PAIRS), dtype=np.int64)
+        self.negated_run = np.zeros((batch, PAIRS), dtype=np.int64)
+        self.negated_restarts = np.zeros(batch, dtype=np.int64)
         self.minwait = np.zeros(batch, dtype=np.int64)
         self.maxwait = np.zeros(batch, dtype=np.int64)
         self.maxwait_expiries = np.zeros(batch, dtype=np.int64)
@@ -1172,12 +1170,16 @@ class PortBatch:
     def reinitialize(self, rows, keep_equalizer):
         # The follower keeps its FFE, DFE and gain trim over a TRAINING restart
         fresh = rows & ~keep_equalizer
-        self.ffe[fresh] = 0.0
-        self.ffe[fresh, :, FFE_CURSOR] = self.ffe_main
-        self.ffe[fresh, :, FFE_CURSOR - 1] = self.ffe_pre
-        self.gain[fresh] = self.gain_start
-        self.dfe[fresh] = 0.0
+        self.reinitialize_equalizer(np.repeat(fresh[:, None], PAIRS, axis=1))
         self.cancel[rows] = 0.0
+
+    def reinitialize_equalizer(self, pairs):
+        # FFE, DFE and gain trim of the chosen pairs, a batch-by-pair mask
+        self.ffe[pairs] = 0.0
+        self.ffe[pairs, FFE_CURSOR] = self.ffe_main
+        self.ffe[pairs, FFE_CURSOR - 1] = self.ffe_pre
+        self.gain[pairs] = self.gain_start
+        self.dfe[pairs] = 0.0
 
     # Sequencer, timing loop and gain loop of one cycle
 
@@ -1209,6 +1211,12 @@ class PortBatch:
                                  np.where(good, np.minimum(self.good_run + 1, RUN_MAX), 0))
         self.fail_run = np.where(hold[:, None], self.fail_run,
                                  np.where(failing, np.minimum(self.fail_run + 1, RUN_MAX), 0))
+
+        # Negated pairs, with a run counter per pair beside the failing one
+        negative = self.polarity < 0.0
+        negated = negative & (self.negated_run + 1 >= max(regs["fail_hold"], 1)) & ~hold[:, None]
+        self.negated_run = np.where(hold[:, None], self.negated_run,
+                                    np.where(negative & ~negated, np.minimum(self.negated_run + 1, RUN_MAX), 0))
         rises = goes_ok & ~goes_bad & ~self.status
         self.status = np.where(goes_bad, False, np.where(goes_ok, True, self.status))
 
@@ -1233,6 +1241,13 @@ class PortBatch:
             v = a * (x_taps[:, :, FFE_CURSOR] + x_taps[:, :, FFE_CURSOR - 1])
             self.polarity = np.where(keep, self.polarity, self.polarity + (v - self.polarity) * 2.0 ** -8)
 
+        # The negated-pair rule wins over this cycle's updates, and a restart of every average over it
+        if negated.any():
+            self.reinitialize_equalizer(negated)
+            self.mse = np.where(negated, AVERAGE_MAX, self.mse)
+            self.polarity = np.where(negated, 0.0, self.polarity)
+            self.negated_restarts += np.sum(negated, axis=1)
+
         # Timers
         self.minwait = np.where(active, self.minwait + 1, 0)
         searching = (self.phase == SILENT) | (self.phase == TRAINING)
@@ -1251,6 +1266,7 @@ class PortBatch:
         self.far_run = np.where(restart, 0, self.far_run)
         self.good_run = np.where(restart[:, None], 0, self.good_run)
         self.fail_run = np.where(restart[:, None], 0, self.fail_run)
+        self.negated_run = np.where(restart[:, None], 0, self.negated_run)
         fresh = (changed & searching) | expires
         self.mse = np.where(fresh[:, None], AVERAGE_MAX, self.mse)
         self.signal = np.where(fresh[:, None], 0.0, self.signal)
@@ -1477,6 +1493,7 @@ class PortBatch:
                 "data": bool(self.data_entry[b] >= 0),
                 "gate_coasts": int(self.gate_coasts[b]),
                 "negative_qualified": bool(self.negative_qualified[b]),
+                "negated_restarts": int(self.negated_restarts[b]),
                 "ok_polarity": float(self.ok_polarity[b]),
             })
         return out
