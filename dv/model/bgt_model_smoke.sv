@@ -5,7 +5,7 @@ module bgt_model_smoke;
   import bgt_pkg::*;
   import bgt_model_pkg::*;
 
-  localparam int SCRIPT_CYCLES = 148;
+  localparam int SCRIPT_CYCLES = 152;
   localparam int NO_FAULT = -1;
   localparam int unsigned SOFTWARE = 32'h8000_0000;
 
@@ -415,6 +415,12 @@ module bgt_model_smoke;
     far_end_cases();
     gate_cases();
     gate_register_cases();
+    pre_tap_cases();
+    polarity_cases();
+    polarity_status_cases();
+    holdoff_pause_cases();
+    negated_pair_cases();
+    event_count_cases();
     scoreboard_cases();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -342,6 +342,20 @@ function automatic void make_script(ref scripted_transfer_t script[$]);
   item.data = 0;
   item.error = 0;
   script.push_back(item);
+
+  // Writes to 0x01C and to POLARITY are refused
+  item.setup   = 146;
+  item.write   = 1;
+  item.address = 'h01C;
+  item.data    = 'h0005_0000;
+  item.error   = 1;
+  script.push_back(item);
+  item.setup   = 148;
+  item.write   = 1;
+  item.address = 'h0F0;
+  item.data    = 0;
+  item.error   = 1;
+  script.push_back(item);
 endfunction
 
 // Port inputs of one cycle of the script
@@ -640,6 +654,8 @@ task automatic scoreboard_cases();
   faults.push_back(response_fault("write to MSE[1] accepted", 67, 0, 0));
   faults.push_back(response_fault("write to TIMING_PHASE accepted", 68, 0, 0));
   faults.push_back(response_fault("PSLVERR on a RETRAIN write of 0", 69, 0, 1));
+  faults.push_back(response_fault("write to 0x01C accepted", 70, 0, 0));
+  faults.push_back(response_fault("write to POLARITY[0] accepted", 71, 0, 0));
   fault = no_fault("Loc_rcvr_status high in IDLE");
   fault.errors = 1;
   fault.status_cycle = 100;

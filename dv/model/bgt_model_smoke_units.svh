@@ -94,6 +94,7 @@ task automatic status_cases();
   int unsigned mse_early;
 
   $display("smoke: status cases");
+  model.set_register(0, ADDR_STEP_CTRL + 8 * 15, 'h0000_2000);
   model.set_register(0, ADDR_SIGNAL_PAM5, 0);
   model.set_register(0, ADDR_MSE_OK_PAM5, 'h7FFF_FFFF);
   model.set_register(0, ADDR_MSE_FAIL_PAM5, 'h7FFF_FFFF);
@@ -110,7 +111,12 @@ task automatic status_cases();
       phase_from(600, PHASE_DATA),
       phase_from(620, PHASE_IDLE)
   };
-  events = '{port_event(540, 1, 0, 511), port_event(550, 1, 1, -512)};
+
+  // Drive 400 on every pair so that A_pol is positive, with step 15 adapting nothing
+  // The decisions are constant, so the detector sums stay 0 and the timing checks hold.
+  constant_input(events, '{default: '{default: 400}}, 625);
+  events.push_back(port_event(540, 1, 0, 511));
+  events.push_back(port_event(550, 1, 1, -512));
 
   // OK once minwait has elapsed in cycle 259
   drive(model, phases, events, 258);
@@ -123,16 +129,16 @@ task automatic status_cases();
   drive(model, phases, events, 270);
   expect_value("status before the retrain", 1, int'(model.loc_rcvr_status()));
   expect_value("echo tap before the retrain", 1000, model.coef_value(COEF_UNIT_ECHO, 1, 0, 5));
+  expect_value("CNT_RETRAIN read in cycle 271", 0, int'(read_at(
+               model, phases, events, 271, ADDR_CNT_RETRAIN)));
   drive(model, phases, events, 271);
   expect_value("status after the retrain", 0, int'(model.loc_rcvr_status()));
   expect_value("echo tap reinitialized", 0, model.coef_value(COEF_UNIT_ECHO, 1, 0, 5));
   expect_value("FFE main tap from FFE_MAIN_INIT", 196608, model.coef_value(
                COEF_UNIT_FFE, 0, 0, FFE_CURSOR));
   expect_value("gain trim from GAIN_INIT", 32768, model.coef_value(COEF_UNIT_GAIN, 3, 0, 0));
-  expect_value("CNT_RETRAIN read in cycle 272", 0, int'(read_at(
+  expect_value("CNT_RETRAIN read in cycle 272", 1, int'(read_at(
                model, phases, events, 272, ADDR_CNT_RETRAIN)));
-  expect_value("CNT_RETRAIN read in cycle 273", 1, int'(read_at(
-               model, phases, events, 273, ADDR_CNT_RETRAIN)));
 
   // AFE write in cycle 300: code from C3, command moving from C4
   model.write_register(300, ADDR_AFE, 'h0000_2803);
@@ -165,21 +171,21 @@ task automatic status_cases();
                ) >> 12) & 'hF);
   expect_value("HOLDOFF read in cycle 547", 2, int'(read_at(model, phases, events, 547, ADDR_STATUS
                ) >> 12) & 'hF);
-  expect_value("CNT_OVERLOAD[1] read in cycle 548", 0, int'(read_at(
+  expect_value("CNT_OVERLOAD[1] read in cycle 547", 0, int'(read_at(
+               model, phases, events, 547, ADDR_CNT_OVERLOAD + 4)));
+  expect_value("CNT_OVERLOAD[1] read in cycle 548", 1, int'(read_at(
                model, phases, events, 548, ADDR_CNT_OVERLOAD + 4)));
-  expect_value("CNT_OVERLOAD[1] read in cycle 549", 1, int'(read_at(
-               model, phases, events, 549, ADDR_CNT_OVERLOAD + 4)));
   mse_early = read_at(model, phases, events, 549, ADDR_MSE + 4);
 
   // Overloaded for 10 cycles in cycle 556, a drop in DATA
   drive(model, phases, events, 555);
   expect_value("status held in cycle 556", 1, int'(model.loc_rcvr_status()));
+  expect_value("CNT_RETRAIN read in cycle 556", 1, int'(read_at(
+               model, phases, events, 556, ADDR_CNT_RETRAIN)));
   drive(model, phases, events, 556);
   expect_value("status dropped by the overload", 0, int'(model.loc_rcvr_status()));
-  expect_value("CNT_RETRAIN read in cycle 557", 1, int'(read_at(
+  expect_value("CNT_RETRAIN read in cycle 557", 2, int'(read_at(
                model, phases, events, 557, ADDR_CNT_RETRAIN)));
-  expect_value("CNT_RETRAIN read in cycle 558", 2, int'(read_at(
-               model, phases, events, 558, ADDR_CNT_RETRAIN)));
   expect_value("MSE[1] held during the hold-off", int'(mse_early), int'(read_at(
                model, phases, events, 560, ADDR_MSE + 4)));
   expect_value("HOLDOFF read in cycle 571", 2, int'(read_at(model, phases, events, 571, ADDR_STATUS
@@ -225,22 +231,22 @@ task automatic maxwait_cases();
 
   expect_value("STEP after the zero-length step 0", 1, status_step(
                read_at(model, phases, events, 5, ADDR_STATUS)));
-  expect_value("CNT_MAXWAIT read in cycle 261", 0, int'(read_at(
-               model, phases, events, 261, ADDR_CNT_MAXWAIT)));
+  expect_value("CNT_MAXWAIT read in cycle 260", 0, int'(read_at(
+               model, phases, events, 260, ADDR_CNT_MAXWAIT)));
   expect_value("STEP restarted by the expiry", 0, status_step(
                read_at(model, phases, events, 261, ADDR_STATUS)));
   expect_value("MSE[0] restarted by the expiry", 'h7FFF_FFFF, int'(read_at(
                model, phases, events, 261, ADDR_MSE)));
-  expect_value("CNT_MAXWAIT read in cycle 262", 1, int'(read_at(
-               model, phases, events, 262, ADDR_CNT_MAXWAIT)));
+  expect_value("CNT_MAXWAIT read in cycle 261", 1, int'(read_at(
+               model, phases, events, 261, ADDR_CNT_MAXWAIT)));
   expect_value("STEP after the restart", 1, status_step(
                read_at(model, phases, events, 262, ADDR_STATUS)));
   expect_value("STICKY.MAXWAIT", 1, int'(read_at(model, phases, events, 263, ADDR_STICKY)));
   expect_value("echo tap kept in SILENT", 5000, model.coef_value(COEF_UNIT_ECHO, 2, 0, 3));
-  expect_value("CNT_MAXWAIT read in cycle 518", 1, int'(read_at(
+  expect_value("CNT_MAXWAIT read in cycle 517", 1, int'(read_at(
+               model, phases, events, 517, ADDR_CNT_MAXWAIT)));
+  expect_value("CNT_MAXWAIT read in cycle 518", 2, int'(read_at(
                model, phases, events, 518, ADDR_CNT_MAXWAIT)));
-  expect_value("CNT_MAXWAIT read in cycle 519", 2, int'(read_at(
-               model, phases, events, 519, ADDR_CNT_MAXWAIT)));
 
   // TRAINING from cycle 601 expires in cycle 858 and reinitializes the unfrozen units
   drive(model, phases, events, 857);
@@ -258,6 +264,7 @@ function automatic void load_every_unit(bgt_ref_model model);
   model.load_coef(10, COEF_UNIT_ECHO, 2, 0, 3, 5000);
   model.load_coef(10, COEF_UNIT_NEXT, 2, 1, 4, 6000);
   model.load_coef(10, COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1, 640);
+  model.load_coef(10, COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1, 700);
   model.load_coef(10, COEF_UNIT_DFE, 2, 0, 7, 2000);
   model.load_coef(10, COEF_UNIT_GAIN, 2, 0, 0, 65536);
 endfunction
@@ -266,7 +273,8 @@ endfunction
 function automatic int loaded_units(bgt_ref_model model);
   return int'(model.coef_value(COEF_UNIT_ECHO, 2, 0, 3) == 5000) << ADAPT_ECHO |
       int'(model.coef_value(COEF_UNIT_NEXT, 2, 1, 4) == 6000) << ADAPT_NEXT |
-      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 640) << ADAPT_FFE |
+      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 640 &&
+           model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1) == 700) << ADAPT_FFE |
       int'(model.coef_value(COEF_UNIT_DFE, 2, 0, 7) == 2000) << ADAPT_DFE |
       int'(model.coef_value(COEF_UNIT_GAIN, 2, 0, 0) == 65536) << ADAPT_GAIN;
 endfunction
@@ -275,7 +283,8 @@ endfunction
 function automatic int initial_units(bgt_ref_model model);
   return int'(model.coef_value(COEF_UNIT_ECHO, 2, 0, 3) == 0) << ADAPT_ECHO |
       int'(model.coef_value(COEF_UNIT_NEXT, 2, 1, 4) == 0) << ADAPT_NEXT |
-      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 0) << ADAPT_FFE |
+      int'(model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR + 1) == 0 &&
+           model.coef_value(COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1) == 0) << ADAPT_FFE |
       int'(model.coef_value(COEF_UNIT_DFE, 2, 0, 7) == 0) << ADAPT_DFE |
       int'(model.coef_value(COEF_UNIT_GAIN, 2, 0, 0) == 196608) << ADAPT_GAIN;
 endfunction
@@ -1210,4 +1219,382 @@ task automatic gate_register_cases();
   model.write_register(1, ADDR_MSE_GATE, 'h8000_0001);
   expect_value("MSE_GATE after a write of 0x8000_0001", 1, int'(read_at(
                model, phases, events, 2, ADDR_MSE_GATE)));
+endtask
+
+// FFE tap 3 at 0 after reset and after every reinitialization, and no register at 0x01C
+task automatic pre_tap_cases();
+  bgt_ref_model model = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: FFE tap 3 cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA), phase_from(60, PHASE_IDLE)};
+  events = '{};
+
+  // Address 0x01C unmapped, taps 3 and 4 at reset
+  expect_value("0x01C in the map", 0, int'(register_in_map('h01C)));
+  drive(model, phases, events, 0);
+  for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+    expect_value($sformatf("FFE tap 3 of pair %0d after reset", pair), 0, model.coef_value(
+                 COEF_UNIT_FFE, pair, 0, FFE_CURSOR - 1));
+  end
+  expect_value("FFE main tap after reset", 262144, model.coef_value(COEF_UNIT_FFE, 1, 0, FFE_CURSOR
+               ));
+
+  // RETRAIN written in cycle 10 clears a loaded tap 3 at the end of cycle 11
+  model.load_coef(5, COEF_UNIT_FFE, 3, 0, FFE_CURSOR - 1, 327680);
+  model.write_register(10, ADDR_RETRAIN, 1);
+  drive(model, phases, events, 10);
+  expect_value("FFE tap 3 loaded before the RETRAIN", 327680, model.coef_value(
+               COEF_UNIT_FFE, 3, 0, FFE_CURSOR - 1));
+  drive(model, phases, events, 11);
+  expect_value("FFE tap 3 after the RETRAIN", 0, model.coef_value(
+               COEF_UNIT_FFE, 3, 0, FFE_CURSOR - 1));
+
+  // Cold restart at the end of cycle 61
+  model.load_coef(40, COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1, 1000);
+  drive(model, phases, events, 60);
+  expect_value("FFE tap 3 loaded before IDLE", 1000, model.coef_value(
+               COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1));
+  drive(model, phases, events, 61);
+  expect_value("FFE tap 3 after the cold restart", 0, model.coef_value(
+               COEF_UNIT_FFE, 2, 0, FFE_CURSOR - 1));
+endtask
+
+// Symbols 40 to 43 of pairs 0 to 2 at unity gain with the main tap alone, pair 1 negated
+function automatic void polarity_input(ref port_event_t events[$]);
+  for (int pair = 0; pair < 3; pair++) begin
+    events.push_back(port_event(20, pair, 0, 300));
+    events.push_back(port_event(20, pair, 1, 100));
+    events.push_back(port_event(21, pair, 0, -200));
+  end
+endfunction
+
+// A_pol from v[m] = a[m] * (x[m] + x[m+1]), its hold, restart and IDLE wait
+task automatic polarity_cases();
+  bgt_ref_model model = new();
+  bgt_ref_model idle = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: polarity average cases");
+  expect_value("POLARITY[3] in the map", 1, int'(register_in_map(ADDR_POLARITY + 12)));
+  expect_value("POLARITY[0] read-only", 1, int'(register_read_only(ADDR_POLARITY)));
+  unity_gain(model);
+  model.set_register(0, ADDR_ADAPT_CTRL, SOFTWARE);
+  model.load_coef(0, COEF_UNIT_FFE, 1, 0, FFE_CURSOR, -262144);
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA), phase_from(60, PHASE_SILENT)};
+  events = '{};
+  polarity_input(events);
+  events.push_back(port_event(23, 2, 1, 511));
+
+  // Pair 0: v = 400, 0 in cycle 29 and 200, 0 in cycle 30. Pair 1 negated: v = -400, 0, then
+  // -200, 0, read sign-extended. Pair 2 held off in cycles 30 to 44 by its rail sample of cycle 23.
+  expect_value("POLARITY[0] before symbol 40", 0, int'(read_at(
+               model, phases, events, 29, ADDR_POLARITY)));
+  expect_value("POLARITY[0] after symbols 40 and 41", 398, int'(read_at(
+               model, phases, events, 30, ADDR_POLARITY)));
+  expect_value("POLARITY[1] after symbols 40 and 41", 'hFFFF_FE71, int'(read_at(
+               model, phases, events, 30, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[2] in the first held-off cycle", 398, int'(read_at(
+               model, phases, events, 30, ADDR_POLARITY + 8)));
+  expect_value("POLARITY[0] after symbols 42 and 43", 593, int'(read_at(
+               model, phases, events, 31, ADDR_POLARITY)));
+  expect_value("POLARITY[1] after symbols 42 and 43", 'hFFFF_FDAC, int'(read_at(
+               model, phases, events, 31, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[0] after two zero symbols", 587, int'(read_at(
+               model, phases, events, 32, ADDR_POLARITY)));
+  expect_value("POLARITY[1] after two zero symbols", 'hFFFF_FDB0, int'(read_at(
+               model, phases, events, 32, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[2] after the last held-off cycle", 398, int'(read_at(
+               model, phases, events, 45, ADDR_POLARITY + 8)));
+  expect_value("POLARITY[2] after the hold-off", 394, int'(read_at(
+               model, phases, events, 46, ADDR_POLARITY + 8)));
+
+  // Restart at the end of the first SILENT cycle 61
+  expect_value("POLARITY[0] in the first SILENT cycle", 446, int'(read_at(
+               model, phases, events, 61, ADDR_POLARITY)));
+  expect_value("POLARITY[0] after the restart", 0, int'(read_at(
+               model, phases, events, 62, ADDR_POLARITY)));
+
+  // No update in IDLE
+  unity_gain(idle);
+  idle.set_register(0, ADDR_ADAPT_CTRL, SOFTWARE);
+  phases = '{phase_from(0, PHASE_IDLE)};
+  expect_value("POLARITY[0] in IDLE", 0, int'(read_at(idle, phases, events, 40, ADDR_POLARITY)));
+endtask
+
+// Status registers for the polarity rules: thresholds that every pair meets, short holds
+function automatic void polarity_status(bgt_ref_model model, int status_pairs, int ok_hold,
+                                        bit software = 1);
+  model.set_register(0, ADDR_ADAPT_CTRL, software ? SOFTWARE : 0);
+  model.set_register(0, ADDR_AVERAGE, 'h00F0_088A | (status_pairs << 16));
+  model.set_register(0, ADDR_SIGNAL_PAM5, 0);
+  model.set_register(0, ADDR_MSE_OK_PAM5, 'h7FFF_FFFF);
+  model.set_register(0, ADDR_MSE_FAIL_PAM5, 'h7FFF_FFFF);
+  model.set_register(0, ADDR_STATUS_HOLD, 'h0008_0000 | ok_hold);
+  model.set_register(0, ADDR_TIMERS, 'h0400_0000);
+endfunction
+
+// A pair whose decisions turn negative fails, a pair with A_pol 0 is neither good nor failing
+task automatic polarity_status_cases();
+  bgt_ref_model negated = new();
+  bgt_ref_model joined = new();
+  bgt_ref_model silent = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  int words[NUM_PAIRS][LANES] = '{'{400, 400}, '{400, 400}, '{0, 0}, '{0, 0}};
+
+  $display("smoke: polarity status cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  constant_input(events, words, 320);
+
+  // Pairs 0 and 1 at 400 decide +2, so v = 1600 and OK comes 8 cycles after cycle 9
+  polarity_status(negated, 'h3, 8);
+  negated.load_coef(100, COEF_UNIT_FFE, 1, 0, FFE_CURSOR, -262144);
+  drive(negated, phases, events, 16);
+  expect_value("status held in cycle 17", 0, int'(negated.loc_rcvr_status()));
+  drive(negated, phases, events, 17);
+  expect_value("status held in cycle 18", 1, int'(negated.loc_rcvr_status()));
+
+  // Pair 1 negated from symbol 194: v = -1600 from cycle 106, A_pol negative from cycle 161
+  expect_value("POLARITY[1] before the negated symbols", 217839, int'(read_at(
+               negated, phases, events, 106, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[1] in cycle 160", 1498, int'(read_at(
+               negated, phases, events, 160, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[1] in cycle 161", -1708, int'(read_at(
+               negated, phases, events, 161, ADDR_POLARITY + 4)));
+  drive(negated, phases, events, 167);
+  expect_value("status held in cycle 168", 1, int'(negated.loc_rcvr_status()));
+  drive(negated, phases, events, 168);
+  expect_value("status dropped after 8 failing cycles", 0, int'(negated.loc_rcvr_status()));
+  expect_value("CNT_RETRAIN read in cycle 170", 1, int'(read_at(
+               negated, phases, events, 170, ADDR_CNT_RETRAIN)));
+  drive(negated, phases, events, 300);
+  expect_value("status with pair 1 negative", 0, int'(negated.loc_rcvr_status()));
+
+  // Pair 2 with zero input joins STATUS_PAIRS in cycle 50: not failing, so the status stays OK
+  polarity_status(joined, 'h1, 8);
+  joined.set_register(50, ADDR_AVERAGE, 'h00F5_088A);
+  drive(joined, phases, events, 17);
+  expect_value("status held in cycle 18, pair 0 counted", 1, int'(joined.loc_rcvr_status()));
+  drive(joined, phases, events, 120);
+  expect_value("status with pair 2 at A_pol 0 counted", 1, int'(joined.loc_rcvr_status()));
+  expect_value("POLARITY[2] with zero input", 0, int'(read_at(
+               joined, phases, events, 121, ADDR_POLARITY + 8)));
+
+  // Counted from the start, pair 2 is never good
+  polarity_status(silent, 'h5, 8);
+  drive(silent, phases, events, 120);
+  expect_value("status with pair 2 at A_pol 0 counted from reset", 0,
+               int'(silent.loc_rcvr_status()));
+endtask
+
+// The good run pauses over the hold-off of a counted pair
+task automatic holdoff_pause_cases();
+  bgt_ref_model plain = new();
+  bgt_ref_model paused = new();
+  bgt_ref_model outside = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  port_event_t rail_events[$];
+  int held;
+
+  $display("smoke: hold-off pause cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  constant_input(events, '{default: '{default: 400}}, 120);
+  rail_events = events;
+  rail_events.push_back(port_event(20, 1, 0, 511));
+
+  // Every pair good from cycle 10 with OK_HOLD 40: OK at the end of cycle 49
+  polarity_status(plain, 'hF, 40);
+  drive(plain, phases, events, 48);
+  expect_value("status held in cycle 49 without a rail sample", 0, int'(plain.loc_rcvr_status()));
+  drive(plain, phases, events, 49);
+  expect_value("status held in cycle 50 without a rail sample", 1, int'(plain.loc_rcvr_status()));
+
+  // A rail sample of pair 1 in cycle 20 holds it off in cycles 27 to 41: OK 15 cycles later
+  polarity_status(paused, 'hF, 40);
+  expect_value("HOLDOFF read in cycle 27", 2, int'(read_at(
+               paused, phases, rail_events, 27, ADDR_STATUS) >> 12) & 'hF);
+  held = int'(read_at(paused, phases, rail_events, 27, ADDR_POLARITY + 4));
+  expect_value("POLARITY[1] held through the hold-off", held, int'(read_at(
+               paused, phases, rail_events, 42, ADDR_POLARITY + 4)));
+  drive(paused, phases, rail_events, 49);
+  expect_value("status held in cycle 50 with the run paused", 0, int'(paused.loc_rcvr_status()));
+  drive(paused, phases, rail_events, 63);
+  expect_value("status held in cycle 64 with the run paused", 0, int'(paused.loc_rcvr_status()));
+  drive(paused, phases, rail_events, 64);
+  expect_value("status held in cycle 65 with the run paused", 1, int'(paused.loc_rcvr_status()));
+
+  // The same rail sample on a pair outside STATUS_PAIRS does not pause the run
+  polarity_status(outside, 'hD, 40);
+  drive(outside, phases, rail_events, 49);
+  expect_value("status held in cycle 50, held-off pair not counted", 1,
+               int'(outside.loc_rcvr_status()));
+endtask
+
+// Pair 1 of the polarity status run negated by its main tap, with the schedule adapting nothing
+function automatic void negated_setup(bgt_ref_model model, int negate_cycle, bit software);
+  polarity_status(model, 'h3, 8, software);
+  model.set_register(0, ADDR_STEP_CTRL + 8 * 15, 'h0000_2000);
+  model.load_coef(negate_cycle, COEF_UNIT_FFE, 1, 0, FFE_CURSOR, -262144);
+endfunction
+
+function automatic int main_tap(bgt_ref_model model, int pair);
+  return model.coef_value(COEF_UNIT_FFE, pair, 0, FFE_CURSOR);
+endfunction
+
+// A pair below 0 on A_pol for FAIL_HOLD cycles has its FFE, DFE and gain trim started again
+task automatic negated_pair_cases();
+  bgt_ref_model fired = new();
+  bgt_ref_model frozen = new();
+  bgt_ref_model software = new();
+  bgt_ref_model held = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  int words[NUM_PAIRS][LANES] = '{'{400, 400}, '{400, 400}, '{0, 0}, '{0, 0}};
+
+  $display("smoke: negated pair cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  constant_input(events, words, 600);
+
+  // Negated from cycle 100, A_pol of pair 1 below 0 from cycle 161, so the rule fires in 168
+  negated_setup(fired, 100, 0);
+  fired.load_coef(100, COEF_UNIT_FFE, 1, 0, FFE_CURSOR + 1, 640);
+  fired.load_coef(100, COEF_UNIT_DFE, 1, 0, 7, 2000);
+  fired.load_coef(100, COEF_UNIT_GAIN, 1, 0, 0, 65536);
+  fired.load_coef(100, COEF_UNIT_ECHO, 1, 0, 3, 5000);
+  fired.load_coef(100, COEF_UNIT_DFE, 0, 0, 7, 2000);
+  fired.load_coef(169, COEF_UNIT_DFE, 1, 0, 3, 1234);
+  expect_value("POLARITY[1] in cycle 160", 1498, int'(read_at(
+               fired, phases, events, 160, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[1] in cycle 161", -1708, int'(read_at(
+               fired, phases, events, 161, ADDR_POLARITY + 4)));
+  drive(fired, phases, events, 167);
+  expect_value("negated main tap in cycle 168", -262144, main_tap(fired, 1));
+  expect_value("status in cycle 168", 1, int'(fired.loc_rcvr_status()));
+  drive(fired, phases, events, 168);
+  expect_value("rule fired in cycle 168", 1, int'(fired.seq.negated_event[1]));
+  expect_value("pair 0 not fired", 0, int'(fired.seq.negated_event[0]));
+  expect_value("status dropped with the rule", 0, int'(fired.loc_rcvr_status()));
+  expect_value("main tap of pair 1 from FFE_MAIN_INIT", 262144, main_tap(fired, 1));
+  expect_value("FFE tap 5 of pair 1 cleared", 0, fired.coef_value(
+               COEF_UNIT_FFE, 1, 0, FFE_CURSOR + 1));
+  expect_value("DFE tap 7 of pair 1 cleared", 0, fired.coef_value(COEF_UNIT_DFE, 1, 0, 7));
+  expect_value("gain trim of pair 1 from GAIN_INIT", 196608, fired.coef_value(
+               COEF_UNIT_GAIN, 1, 0, 0));
+  expect_value("DFE tap 3 of pair 1 loaded in the same cycle", 1234, fired.coef_value(
+               COEF_UNIT_DFE, 1, 0, 3));
+  expect_value("echo tap of pair 1 kept", 5000, fired.coef_value(COEF_UNIT_ECHO, 1, 0, 3));
+  expect_value("DFE tap 7 of pair 0 kept", 2000, fired.coef_value(COEF_UNIT_DFE, 0, 0, 7));
+  expect_value("POLARITY[1] after the rule", 0, int'(read_at(
+               fired, phases, events, 169, ADDR_POLARITY + 4)));
+  expect_value("MSE[1] after the rule", 'h7FFF_FFFF, int'(read_at(
+               fired, phases, events, 169, ADDR_MSE + 4)));
+  expect_value("SIGNAL[1] kept with SIGNAL[0]", int'(read_at(fired, phases, events, 169, ADDR_SIGNAL
+               )), int'(read_at(fired, phases, events, 169, ADDR_SIGNAL + 4)));
+
+  // The symbols read by the FFE before cycle 169 are still negated, so A_pol restarts from 0 with
+  // v = -1600: -1600, then -1600 + rshift(-409600 + 1600, 8) = -3194
+  expect_value("POLARITY[1] one cycle after the rule", -3194, int'(read_at(
+               fired, phases, events, 170, ADDR_POLARITY + 4)));
+
+  // A frozen FFE keeps its taps while the DFE and gain trim start again
+  negated_setup(frozen, 100, 0);
+  frozen.set_register(0, ADDR_FREEZE, 1 << ADAPT_FFE);
+  frozen.load_coef(100, COEF_UNIT_DFE, 1, 0, 7, 2000);
+  drive(frozen, phases, events, 168);
+  expect_value("frozen main tap kept", -262144, main_tap(frozen, 1));
+  expect_value("DFE tap 7 cleared beside a frozen FFE", 0, frozen.coef_value(COEF_UNIT_DFE, 1, 0, 7
+               ));
+
+  // Software mode until cycle 200 restarts the run, so the rule fires 8 cycles later, in 207
+  negated_setup(software, 100, 1);
+  software.set_register(200, ADDR_ADAPT_CTRL, 0);
+  drive(software, phases, events, 199);
+  expect_value("main tap kept in software mode", -262144, main_tap(software, 1));
+  expect_value("POLARITY[1] kept negative in software mode", 1, int'(read_at(
+               software, phases, events, 200, ADDR_POLARITY + 4) >> 31));
+  drive(software, phases, events, 206);
+  expect_value("main tap in cycle 207", -262144, main_tap(software, 1));
+  drive(software, phases, events, 207);
+  expect_value("main tap after software mode ends", 262144, main_tap(software, 1));
+
+  // DATA runs steps 13, 14 and 15 from cycles 4, 261 and 518, step 14 holding the status.
+  // Negated from cycle 179, A_pol is below 0 from cycle 257, so the run holds 4 over step 14 and
+  // the rule fires in cycle 521, not 168 + 353 or 525.
+  negated_setup(held, 179, 0);
+  held.set_register(0, ADDR_SCHED_START, 'h0F8F_0D30);
+  held.set_register(0, ADDR_STEP_CTRL + 8 * 13, 'h0001_0000);
+  held.set_register(0, ADDR_STEP_CTRL + 8 * 14, 'h0001_0800);
+  expect_value("POLARITY[1] in cycle 256", 960, int'(read_at(
+               held, phases, events, 256, ADDR_POLARITY + 4)));
+  expect_value("POLARITY[1] in cycle 257", -2242, int'(read_at(
+               held, phases, events, 257, ADDR_POLARITY + 4)));
+  expect_value("STEP in cycle 261", 14, status_step(read_at(held, phases, events, 261, ADDR_STATUS)
+               ));
+  expect_value("STEP in cycle 518", 15, status_step(read_at(held, phases, events, 518, ADDR_STATUS)
+               ));
+  drive(held, phases, events, 517);
+  expect_value("run held over the status-hold step", 4, held.seq.negated_run[1]);
+  expect_value("main tap kept through the held step", -262144, main_tap(held, 1));
+  drive(held, phases, events, 520);
+  expect_value("main tap in cycle 521", -262144, main_tap(held, 1));
+  drive(held, phases, events, 521);
+  expect_value("main tap after the paused run", 262144, main_tap(held, 1));
+endtask
+
+// Sequencer events counted at the end of their own cycle
+task automatic event_count_cases();
+  bgt_ref_model overload = new();
+  bgt_ref_model maxwait = new();
+  bgt_ref_model retrain = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: event count cases");
+
+  // A rail sample on pair 0 in cycle 30 starts the hold-off in cycle 37
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  events = '{port_event(30, 0, 0, 511)};
+  expect_value("CNT_OVERLOAD[0] read in cycle 37", 0, int'(read_at(
+               overload, phases, events, 37, ADDR_CNT_OVERLOAD)));
+  expect_value("STICKY read in cycle 37", 0, int'(read_at(overload, phases, events, 37, ADDR_STICKY
+               )));
+  expect_value("CNT_OVERLOAD[0] read in cycle 38", 1, int'(read_at(
+               overload, phases, events, 38, ADDR_CNT_OVERLOAD)));
+  expect_value("STICKY.OVERLOAD[0] read in cycle 38", 'h100, int'(read_at(
+               overload, phases, events, 38, ADDR_STICKY)));
+
+  // MAXWAIT 1 in SILENT from cycle 5 expires at the end of cycle 262
+  maxwait.set_register(0, ADDR_TIMERS, 'h0001_0000);
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(4, PHASE_SILENT)};
+  events = '{};
+  expect_value("CNT_MAXWAIT read in cycle 262", 0, int'(read_at(
+               maxwait, phases, events, 262, ADDR_CNT_MAXWAIT)));
+  expect_value("STICKY read in cycle 262", 0, int'(read_at(maxwait, phases, events, 262, ADDR_STICKY
+               )));
+  expect_value("CNT_MAXWAIT read in cycle 263", 1, int'(read_at(
+               maxwait, phases, events, 263, ADDR_CNT_MAXWAIT)));
+  expect_value("STICKY.MAXWAIT read in cycle 263", 1, int'(read_at(
+               maxwait, phases, events, 263, ADDR_STICKY)));
+
+  // OK from cycle 4 with no counted pair, then a RETRAIN that drops it at the end of cycle 17
+  retrain.set_register(0, ADDR_AVERAGE, 'h0000_088A);
+  retrain.set_register(0, ADDR_STATUS_HOLD, 'h0001_0001);
+  retrain.set_register(0, ADDR_TIMERS, 0);
+  retrain.write_register(16, ADDR_RETRAIN, 1);
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_DATA)};
+  drive(retrain, phases, events, 16);
+  expect_value("status in cycle 17", 1, int'(retrain.loc_rcvr_status()));
+  expect_value("CNT_RETRAIN read in cycle 17", 0, int'(read_at(
+               retrain, phases, events, 17, ADDR_CNT_RETRAIN)));
+  expect_value("STICKY read in cycle 17", 0, int'(read_at(retrain, phases, events, 17, ADDR_STICKY
+               )));
+  expect_value("CNT_RETRAIN read in cycle 18", 1, int'(read_at(
+               retrain, phases, events, 18, ADDR_CNT_RETRAIN)));
+  expect_value("status in cycle 18", 0, int'(retrain.loc_rcvr_status()));
+  expect_value("STICKY.RETRAIN read in cycle 18", 2, int'(read_at(
+               retrain, phases, events, 18, ADDR_STICKY)));
 endtask

@@ -200,6 +200,7 @@ class bgt_ref_model extends bgt_ref_datapath;
       ADDR_MSE:      return unsigned'(int'(seq.average_mse[pair]));
       ADDR_SIGNAL:   return unsigned'(int'(seq.average_signal[pair]));
       ADDR_RESIDUAL: return unsigned'(int'(seq.average_residual[pair]));
+      ADDR_POLARITY: return unsigned'(int'(seq.average_polarity[pair]));
       default:       ;
     endcase
     case (offset)
@@ -262,12 +263,13 @@ class bgt_ref_model extends bgt_ref_datapath;
     counter(kind, pair).clear(clear_cycle);
   endfunction
 
-  // Count an event of this cycle, with its STICKY bit
-  function void count_event(bgt_count_kind_e kind, int pair, int sticky_bit);
+  // Count an event of this cycle at the end of cycle + delay, with its STICKY bit
+  function void count_event(bgt_count_kind_e kind, int pair, int sticky_bit,
+                            int delay = EVENT_COUNT_CYCLE);
     bgt_sticky_change_t change;
-    counter(kind, pair).add(cycle + EVENT_COUNT_CYCLE);
+    counter(kind, pair).add(cycle + delay);
     if (sticky_bit < 0) return;
-    change.cycle = cycle + EVENT_COUNT_CYCLE;
+    change.cycle = cycle + delay;
     change.bits  = 1 << sticky_bit;
     sticky_sets.push_back(change);
   endfunction
@@ -329,6 +331,7 @@ class bgt_ref_model extends bgt_ref_datapath;
     int error[NUM_PAIRS][LANES];
     int level[NUM_PAIRS][LANES];
     int rest[NUM_PAIRS][LANES];
+    int samples[NUM_PAIRS][LANES+1];
     int detector_residual[NUM_PAIRS][3];
     int detector_decision[NUM_PAIRS][3];
     int taps[DFE_TAPS+1];
@@ -347,6 +350,9 @@ class bgt_ref_model extends bgt_ref_datapath;
       first_tap[pair] = taps[1];
       precursor_tap[pair] = ffe_used_tap(pair, FFE_CURSOR - 1);
       postcursor_tap[pair] = ffe_used_tap(pair, FFE_CURSOR + 1);
+      for (int index = 0; index <= LANES; index++) begin
+        samples[pair][index] = adc_sample(pair, 2 * n + index);
+      end
       for (int lane = 0; lane < LANES; lane++) begin
         error[pair][lane] = slicer_error(pair, 2 * n + lane);
         level[pair][lane] = decision(pair, 2 * n + lane);
@@ -355,16 +361,18 @@ class bgt_ref_model extends bgt_ref_datapath;
     end
 
     seq.step(regs, cycle, phase_held, phase_previous, role_held, training, error, level, rest,
-             adc_in, retrain);
+             samples, adc_in, retrain);
     timing.step(regs, seq.timing_mode, training, detector_residual, detector_decision, first_tap,
                 precursor_tap, postcursor_tap, afe_load, seq.loop_reinit);
     agc.step(regs, cycle, seq.agc_mode, adc_in, afe_load, seq.loop_reinit);
 
     // Events of this cycle
-    if (seq.maxwait_event) count_event(COUNT_MAXWAIT, 0, STICKY_MAXWAIT);
-    if (seq.retrain_event) count_event(COUNT_RETRAIN, 0, STICKY_RETRAIN);
+    // The sequencer forms its maxwait, retrain and overload events in the cycle in which they
+    // act, so these three count at the end of that cycle and not one cycle later.
+    if (seq.maxwait_event) count_event(COUNT_MAXWAIT, 0, STICKY_MAXWAIT, 0);
+    if (seq.retrain_event) count_event(COUNT_RETRAIN, 0, STICKY_RETRAIN, 0);
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      if (seq.overload_event[pair]) count_event(COUNT_OVERLOAD, pair, STICKY_OVERLOAD + pair);
+      if (seq.overload_event[pair]) count_event(COUNT_OVERLOAD, pair, STICKY_OVERLOAD + pair, 0);
     end
     if (timing.slip_forward) count_event(COUNT_SLIP_FWD, 0, -1);
     if (timing.slip_backward) count_event(COUNT_SLIP_BACK, 0, -1);
@@ -390,7 +398,7 @@ class bgt_ref_model extends bgt_ref_datapath;
       adapt_pair(pair, n, seq.adapt_units[pair], seq.adapt_residual,
                  compensate && compensation_clamped);
       if (compensate) gain_coef[pair] = compensated;
-      reinit_pair(pair, seq.reinit_units, ffe_main, gain);
+      reinit_pair(pair, seq.reinit_units | seq.negated_units[pair], ffe_main, gain);
     end
     apply_loads(cycle + 1);
   endfunction

@@ -35,6 +35,7 @@ localparam int ADDR_CNT_OVERLOAD = 'h0B0;
 localparam int ADDR_MSE = 'h0C0;
 localparam int ADDR_SIGNAL = 'h0D0;
 localparam int ADDR_RESIDUAL = 'h0E0;
+localparam int ADDR_POLARITY = 'h0F0;
 localparam int ADDR_TIMING_GAIN = 'h100;
 localparam int ADDR_TIMING_TARGET = 'h104;
 localparam int ADDR_TIMING_SCALE = 'h108;
@@ -209,7 +210,7 @@ function automatic bit register_in_map(int offset);
   if (offset >= ADDR_CNT_SLIP_FWD && offset <= ADDR_CNT_RETRAIN) return 1;
   case (offset & 'hFF0)
     ADDR_CNT_ILLEGAL_TX, ADDR_CNT_FFE_SAT, ADDR_CNT_SUM_SAT, ADDR_CNT_CLAMP, ADDR_CNT_OVERLOAD,
-        ADDR_MSE, ADDR_SIGNAL, ADDR_RESIDUAL:
+        ADDR_MSE, ADDR_SIGNAL, ADDR_RESIDUAL, ADDR_POLARITY:
     return 1;
     default: ;
   endcase
@@ -223,7 +224,7 @@ endfunction
 
 function automatic bit register_read_only(int offset);
   case (offset & 'hFF0)
-    ADDR_MSE, ADDR_SIGNAL, ADDR_RESIDUAL: return 1;
+    ADDR_MSE, ADDR_SIGNAL, ADDR_RESIDUAL, ADDR_POLARITY: return 1;
     default: ;
   endcase
   return offset == ADDR_ID || offset == ADDR_STATUS || offset == ADDR_COEF_RDATA ||

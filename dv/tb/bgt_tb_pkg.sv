@@ -39,6 +39,7 @@ package bgt_tb_pkg;
   localparam int REG_MSE = 'h0C0;
   localparam int REG_SIGNAL = 'h0D0;
   localparam int REG_RESIDUAL = 'h0E0;
+  localparam int REG_POLARITY = 'h0F0;
   localparam int REG_TIMING_GAIN = 'h100;
   localparam int REG_TIMING_TARGET = 'h104;
   localparam int REG_TIMING_SCALE = 'h108;

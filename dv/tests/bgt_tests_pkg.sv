@@ -25,6 +25,7 @@ package bgt_tests_pkg;
   localparam int ADDR_MSE = 'h0C0;
   localparam int ADDR_SIGNAL = 'h0D0;
   localparam int ADDR_RESIDUAL = 'h0E0;
+  localparam int ADDR_POLARITY = 'h0F0;
   localparam int ADDR_TIMING_GAIN = 'h100;
   localparam int ADDR_TIMING_TARGET = 'h104;
   localparam int ADDR_TIMING_SCALE = 'h108;
@@ -700,8 +701,9 @@ package bgt_tests_pkg;
     env.write_reg(REG_ID, 0, 1'b1);
     env.write_reg(REG_STATUS, 32'hF, 1'b1);
     env.write_reg(REG_COEF_RDATA, 32'h1234, 1'b1);
+    env.write_reg(ADDR_POLARITY + 12, 32'h1234, 1'b1);
     env.expect_reg(REG_ID, BLOCK_ID);
-    invalid = '{'h01C, 'h0AC, 'h0F0, 'h0FC, 'h118, 'h128, 'h13C, 'h154, 'h180, 'h280, 'h7FC, 'hFFC};
+    invalid = '{'h01C, 'h0AC, 'h118, 'h11C, 'h128, 'h13C, 'h154, 'h180, 'h280, 'h7FC, 'hFFC};
     foreach (invalid[index]) begin
       env.read_reg(invalid[index], value, 1'b1);
       env.write_reg(invalid[index], 32'hFFFF_FFFF, 1'b1);
@@ -911,6 +913,7 @@ package bgt_tests_pkg;
   `include "bgt_tests_corner.svh"
   `include "bgt_tests_trace.svh"
   `include "bgt_tests_gate.svh"
+  `include "bgt_tests_polarity.svh"
 
   // Role and phase of a 100 m phase test, from its name. Verilator copies a
   // test task into the test coroutine at every call, so the 16 phase tests
@@ -1040,6 +1043,7 @@ package bgt_tests_pkg;
       "gate_equal", "gate_zero", "gate_max", "gate_software", "gate_freeze", "gate_holdoff",
           "gate_change":
       test_gate(env, name);
+      "polarity_negated", "holdoff_pause": test_polarity(env, name);
       default: begin
         if (phase_test_name(name, leader, phase)) test_phase_startup(env, leader, phase);
         else env.fail($sformatf("unknown test %s", name));

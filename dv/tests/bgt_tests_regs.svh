@@ -231,6 +231,7 @@
                     ));
       map.push_back(register_entry("SIGNAL", pair, ADDR_SIGNAL + 4 * pair, ACCESS_RO, 0, 0));
       map.push_back(register_entry("RESIDUAL", pair, ADDR_RESIDUAL + 4 * pair, ACCESS_RO, 0, 0));
+      map.push_back(register_entry("POLARITY", pair, ADDR_POLARITY + 4 * pair, ACCESS_RO, 0, 0));
     end
     map.push_back(register_entry("TIMING_GAIN", -1, ADDR_TIMING_GAIN, ACCESS_RW, TIMING_GAIN_RESET,
                                  32'h000F_FFFF));
@@ -1156,8 +1157,8 @@
     env.note($sformatf("%0d phase changes made", changes));
   endtask
 
-  // A few coefficients of every unit of every pair: the first, second and last taps, the FFE
-  // main tap and the gain trim
+  // A few coefficients of every unit of every pair: the first, second and last taps, FFE taps 3
+  // and 4 and the gain trim
   function automatic coef_slot_list_t sample_coefficients();
     coef_slot_list_t every;
     coef_slot_list_t chosen;
@@ -1166,7 +1167,8 @@
     foreach (every[index]) begin
       taps = coef_taps(every[index].unit, every[index].filter);
       if (every[index].tap < 2 || every[index].tap == taps - 1 ||
-          (every[index].unit == 2 && every[index].tap == FFE_CURSOR))
+          (every[index].unit == 2 && every[index].tap >= FFE_CURSOR - 1 &&
+           every[index].tap <= FFE_CURSOR))
         chosen.push_back(every[index]);
     end
     return chosen;
