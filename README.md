@@ -216,19 +216,20 @@ the cancellers and the DFE was restructured after it, with the same outputs
 The timing of `make synth` also checks the release of the synchronized
 reset. The block's `rst_n` port reaches only the asynchronous pins of the
 synchronizer, so it stays a false path in `syn/constraint.sdc`, but the
-synchronizer flop's output is timed into every reset flop, with recovery
-and removal checks on and the flop's arcs no longer disabled. The setup
-figures leave these checks out. The fanout-16 buffering leaves some nets of
-the unplaced netlist whole, so after the unit table `syn/bgt_timing.tcl`
-runs the resizer's pre-placement repair and reports the worst recovery and
-removal slack again. The script reads only the slow library, so every
-figure it gives, removal included, is at the slow corner, and removal at
-the fast corner is checked by `make pnr` alone. `make synth` has not been
-run with this script, and the figures in this section were taken with the
-reset untimed. The script was run on a netlist of `bgt_agc` behind the
-synchronizer, mapped by the flow of `syn/config.mk` and constrained with the
-clock, the uncertainty and the reset false path of `syn/constraint.sdc`. The
-wrapper and its SDC were kept outside the repository.
+synchronizer flop's output is timed into every reset flop for recovery and
+removal, and the flop's arcs are no longer disabled. The setup figures
+leave these two checks out. The fanout-16 buffering leaves some nets of the
+unplaced netlist whole, so `syn/bgt_timing.tcl` reports the worst recovery
+and removal slack after it, and again after the unit table, once the
+resizer's pre-placement repair has buffered those nets too. The script
+reads only the slow library, so every figure it gives, removal included, is
+at the slow corner, and removal at the fast corner is checked by `make pnr`
+alone. `make synth` has not been run with this script, and the figures in
+this section were taken with the reset untimed. The script was run on a
+netlist of `bgt_agc` behind the synchronizer, mapped by the flow of
+`syn/config.mk` and constrained with the clock, the uncertainty and the
+reset false path of `syn/constraint.sdc`. The wrapper and its SDC were kept
+outside the repository.
 
 | Step | Recovery slack (ns) | Removal slack (ns) | Reset net |
 |---|---|---|---|
