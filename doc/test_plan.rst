@@ -222,6 +222,26 @@ after its own checks, so the stimulus of what it measures is unchanged. In
 ``follower_reset`` the check fills the 2,000 cycles before the reset, which
 draw no stimulus of their own.
 
+Every start-up test also checks each pair in STATUS_PAIRS in every cycle in
+which Loc_rcvr_status goes OK. The testbench keeps the last 1,024 decisions of
+each pair together with the partner time of their samples. It takes the
+partner symbol nearest to each sample, against the phase of the newest sample,
+and counts the decisions that equal that symbol and those that equal its
+negation at every delay from 0 to 47 symbols. A pair follows the partner when
+at most 20 of its 1,024 decisions differ from the partner's symbols at the best
+delay. A pair with a few wrong decisions early in the window passes, while a
+pair that decides the negated symbols (about 500 of 1,024 wrong in training), a
+pair at 6 dB (400 to 500 wrong) or a pair that changes its delay inside the
+window fails. When the test later aligns the decisions in DATA, each pair's
+delay must equal the one that it had at every OK of the same start, with the
+two delays referred to one phase the shorter way round. The check reads no
+register and draws nothing from the random source, so the stimulus of a test
+is the same with it and without it. A pair that fails either check fails the
+test, and the printout names the verdict of every pair at every OK. In the 29
+earlier start-up tests of ``make test`` every pair followed the partner with
+all 1,024 decisions right at each of the 188 checks, the DATA delays matched,
+and every test kept its outcome and its figures.
+
 You can follow the timing loop of any test that checks decisions with
 ``+CLOCK_TRACE=N``. Every ``N`` cycles while the check runs, the testbench
 prints the partner's clock offset, the partner's phase at the samples in codes
@@ -333,6 +353,152 @@ from the testbench alone, so it shows the loop's real lag.
    * - ``startup_half_gain``
      - leader start-up at 0 m with GAIN_INIT and every gain trim at 1.5, half
        the reset value, OK within 300,000 symbols of training start
+
+Reported start-ups
+~~~~~~~~~~~~~~~~~~
+
+The ``closed_eye_``, ``windup_`` and ``sparse_rail_`` tests run start-ups that
+failed in a symbol-spaced model of the line, on that line and with the
+reported role, level, clock offset, AFE delay and arrival phases. Each test has
+its own channel file, which ``bgt_channel.py --kind line`` writes in the format
+of the cable channels:
+
+* The partner's pulse is ``sum_k c[k] (0.75 rc(u - k) + 0.25 rc(u - k - 1))``,
+  with ``rc`` a raised cosine of roll-off 0.5 and the line taps ``c`` = 1.0,
+  0.04 at 0 m and 0.68, 0.20, 0.07, 0.03, 0.015 at 50 m. Row ``r`` and tap
+  ``k`` of a pair's table hold the pulse at ``u = k + r / 128 + theta - 8``, so
+  that 8 symbols of precursor fall on taps. The channel has no FEXT.
+* ``theta`` (``--pair-phases``) is the pulse time in UI, counted from the
+  centre of the raised cosine of the partner's main term, at which the pair
+  samples with the interpolator at code 0. A pair then samples at ``theta``
+  plus the interpolator position plus the drift of the partner's clock. The
+  tests print this phase and the two largest pulse samples at it, for example
+  ``+0.78 UI (0.430/0.396)``, when the link leaves IDLE and at the end of the
+  start-up.
+* The echo of each pair has 80 taps on its own TX code, ``a (U - 0.3)`` for the
+  first 3 and ``a (U - 0.5) exp(-(k - 3) / 10)`` after, with ``a`` drawn from
+  0.4 to 0.8 per pair and ``U`` from 0 to 1 per tap. Each NEXT path has 30
+  taps ``b (U - 0.5) exp(-k / 8)`` with ``b`` from 0.03 to 0.06. Both start 8
+  symbols after the TX code. ``--echo-rms`` scales the echo of each pair to a
+  given rms in levels. The testbench drives these paths with the DAC level, so
+  the generator divides the taps by the reset shaper (0.75 and 0.25), which
+  gives exactly the taps on the code while SHAPER keeps its reset value.
+* ``--level-lsb`` is the ADC LSB per level at gain code 32 (the reports' ``A``,
+  70 to 90 at the nominal level and 2.4 times that near full scale), and the
+  noise is 0.4 LSB rms added at the ADC after the AFE gain
+  (``adc_noise_rms`` in the file).
+
+The cable channels are unchanged by the line kind, and ``cmp`` shows that the
+generator writes the same files for them as before. The coefficient files of
+the line channels are designed at AFE phase 0, so that ``startup_setup`` leaves
+the partner and the echo at the phases of the channel file, and the tests take
+only the cancel shifts from them. Each test uses the AFE delay that was
+reported, or 3 cycles where none was.
+
+A leader stays in SILENT for 2,000 cycles, then trains, and its partner's
+receiver is OK 14,000 cycles after the leader's TRAINING starts. A follower's
+partner trains from the link start and its receiver is OK 4,000 cycles after
+the follower transmits. The start-up time is counted from the leader's TRAINING
+or the follower's link start. When a leader starts after a follower, the
+testbench moves the partner's clock forward by less than one symbol while the
+partner is silent, so that the leader samples every pair at the phase of the
+channel file. Phases and levels that the reports do not give were drawn with
+the channel seed of the test (521 to 529), which also draws its echo and NEXT,
+uniform over one UI, or within 0.25 UI for the first start of a leader, and
+the level from 70 to 90 LSB. A draw is repeated where the two largest pulse
+samples come as close as those of the reported closed-eye pairs (the smaller
+at least 0.55 of the larger at 0 m and 0.85 at 50 m), because each report names
+every pair that failed.
+
+.. list-table:: Reported start-ups
+   :header-rows: 1
+
+   * - Test
+     - Configuration
+     - What it shows
+   * - ``closed_eye_sign_50m``
+     - follower at +150 ppm, 50 m, 79.1 LSB per level, AFE delay 4, phases
+       +0.12, +0.81, +0.35 and +0.25 UI, test seed 621
+     - a pair that qualifies with the negated partner symbols. Pair 1, at
+       +0.80 UI (0.437/0.391), decides the negated symbols at both OKs (first
+       OK at 65,482 symbols, second at 236,140), the status stays OK with its
+       MSE at 27.0 dB, and 3,221 of its 4,000 decisions in DATA are wrong.
+       The same channel with seed 521, and with pair 1 at +0.78 or +0.84 UI,
+       passes: the loop moves pair 1 to +0.71 to +0.78 UI and it trains with
+       the right sign
+   * - ``closed_eye_sign_50m_minus``
+     - follower at -150 ppm, 50 m, 81.5 LSB per level, AFE delay 4, pair 3 at
+       +0.73 UI, pairs 0 to 2 drawn (+0.01, +0.66, +0.99 UI), test seed 522
+     - no failure. The loop moves every pair by about +0.2 UI, pair 3 ends at
+       +0.95 UI, and the second OK comes at 73,608 symbols with no wrong
+       decision. Pair 3 at +0.76 UI, pairs 0 to 2 drawn with seed 532, and
+       test seeds 622 and 723 pass as well
+   * - ``closed_eye_leader_50m``
+     - leader, 50 m, 85.3 LSB per level, AFE delay 3, pair 0 at +0.78 UI,
+       pairs 1 to 3 drawn (+0.25, -0.08, +0.05 UI), test seed 523
+     - the closed-eye stall of the leader. Pair 0 stays near 6.0 dB, pairs 1
+       to 3 reach 37.5, 40.0 and 36.8 dB, and no OK comes within 154,096
+       cycles
+   * - ``closed_eye_leader_50m_afe2``
+     - leader, 50 m, 71.5 LSB per level, AFE delay 2, pair 1 at +0.79 UI,
+       pairs 0, 2 and 3 drawn (0.00, -0.06, -0.13 UI), test seed 524
+     - the same stall on pair 1 at 6.0 dB, with pairs 0, 2 and 3 at 41.6,
+       41.5 and 40.5 dB
+   * - ``closed_eye_restart_0m``
+     - 0 m, 79.2 LSB per level (drawn), AFE delay 3, phases +0.12, +0.03,
+       +0.25 and +0.19 UI (pair 2 at the edge of the leader's range, the
+       others drawn), a leader start, then IDLE and a follower start at
+       -150 ppm, test seed 525
+     - no failure. The leader reaches OK at 87,356 symbols. The follower's
+       loop moves pair 2 to +0.12 UI, not to the reported +0.46 to +0.52 UI,
+       and the follower reaches OK at 72,550 symbols with no wrong decision.
+       Pair 2 at +0.22 and +0.28 UI and test seeds 625 and 725 pass as well
+   * - ``closed_eye_restart_0m_leader``
+     - 0 m, 72.1 LSB per level (drawn), AFE delay 3, a follower start at
+       +150 ppm, then IDLE and a leader start at phases +0.34, +0.51, +0.42
+       and +0.05 UI (pairs 0 and 3 drawn), test seed 526
+     - the closed eye of a leader at 0 m after a start as follower. The
+       follower reaches OK at 72,430 symbols. The leader holds pair 1 at
+       +0.51 UI (0.426/0.611) near 6.0 to 7.1 dB and pair 2 at +0.42 UI near
+       16.4 to 17.2 dB, with pairs 0 and 3 at 27.5 and 44.2 dB, and no OK
+       comes within 154,096 cycles of the second start
+   * - ``closed_eye_follower_50m``
+     - follower at +150 ppm, 50 m, 87.5 LSB per level, AFE delay 2, pairs 0
+       and 3 at +0.74 and +0.71 UI, pairs 1 and 2 drawn (+0.51, +0.47 UI),
+       test seed 527
+     - no failure. The loop moves every pair by about +0.47 UI, pairs 0 and
+       3 end at +0.21 and +0.18 UI, and the second OK comes at 72,888 symbols
+       with no wrong decision. Pairs 0 and 3 at +0.77 and +0.74 UI, pairs 1
+       and 2 drawn with seed 537, and test seeds 627 and 727 pass as well
+   * - ``windup_full_scale``
+     - follower at +150 ppm, 0 m, 194 LSB per level, AFE delay 3, phases
+       +0.42, +1.00, +0.69 and +0.26 UI, test seed 628
+     - the windup of the timing loop. Step 0 takes the gain code from 32 to
+       22, ``I`` reaches 0.0624 code per cycle by cycle 8,193 and then stays
+       at the clamp of 0.0625 (the partner needs 0.0384), the command slips
+       216 times forward, every pair stays between 5.6 and 11.5 dB, and no first
+       OK comes within 154,096 cycles. With seed 528 the loop holds the
+       partner's frequency and pair 2, at +0.71 UI (0.598/0.476), stays near
+       6 dB instead, also without a first OK
+   * - ``sparse_rail_full_scale``
+     - follower at +150 ppm, 0 m, 209.8 LSB per level, AFE delay 3, phases
+       drawn (+0.12, +0.37, +0.96, +0.26 UI), echo scaled to 0.74, 0.97, 0.94
+       and 1.35 levels rms, test seed 529
+     - the sparse rail samples that keep a follower near full scale from its
+       second OK. The first OK comes at 28,920 symbols at gain code 21, step
+       3 takes the code to 13, every pair then reaches 35.6 to 45.2 dB, but
+       pair 3 counts 188 overloads (pairs 0 to 2 count 0, 3 and 1) and 204
+       samples reach a rail, and no second OK comes within 154,096 cycles
+
+Six of the nine tests show the reported failure on the current design and are
+listed in ``known_failures.txt``. Two of them needed another stimulus seed
+than the first one tried (621 instead of 521, 628 instead of 528), and the
+table gives what the first seed showed. In the three that pass, the follower's
+loop moved the named pair away from its closed eye within the first steps of
+SILENT, in every one of four or five runs at neighbouring phases and other
+seeds, so the testbench does not reproduce those reports. Those tests stay in
+the list with the reported configuration, because they check the same
+start-ups after a change of the start-up rules.
 
 Start-up study
 --------------

@@ -67,13 +67,35 @@ DESIGN_FILES += $(foreach code,$(PHASE_CODES),$(CHANNEL_DIR)/coef_100m_phase$(co
   $(CHANNEL_DIR)/coef_100m_best.txt
 REGS_TABLE := $(CHANNEL_DIR)/bgt_regs_table.txt
 
+# Symbol-spaced line channels of the reported start-ups: length, ADC LSB per
+# level, arrival phase of each pair at interpolator code 0, echo and seed.
+# Phases and levels that the reports do not give were drawn from the seed,
+# skipping phases whose two largest pulse samples are as close as those of the
+# reported closed-eye pairs (the smaller at least 0.55 of the larger at 0 m,
+# 0.85 at 50 m).
+LINE_CHANNELS := line_sign_50m line_sign_50m_minus line_leader_50m line_leader_50m_afe2 \
+  line_restart_0m line_restart_0m_leader line_follower_50m line_windup_0m line_sparse_rail_0m
+LINE_ARGS_line_sign_50m := --length 50 --level-lsb 79.1 --pair-phases=0.12,0.81,0.35,0.25 --seed 521
+LINE_ARGS_line_sign_50m_minus := --length 50 --level-lsb 81.5 --pair-phases=0.01,0.66,0.99,0.73 --seed 522
+LINE_ARGS_line_leader_50m := --length 50 --level-lsb 85.3 --pair-phases=0.78,0.25,-0.08,0.05 --seed 523
+LINE_ARGS_line_leader_50m_afe2 := --length 50 --level-lsb 71.5 --pair-phases=0.00,0.79,-0.06,-0.13 --seed 524
+LINE_ARGS_line_restart_0m := --length 0 --level-lsb 79.2 --pair-phases=0.12,0.03,0.25,0.19 --seed 525
+LINE_ARGS_line_restart_0m_leader := --length 0 --level-lsb 72.1 --pair-phases=0.34,0.51,0.42,0.05 --seed 526
+LINE_ARGS_line_follower_50m := --length 50 --level-lsb 87.5 --pair-phases=0.74,0.51,0.47,0.71 --seed 527
+LINE_ARGS_line_windup_0m := --length 0 --level-lsb 194 --pair-phases=0.42,1.00,0.69,0.26 --seed 528
+LINE_ARGS_line_sparse_rail_0m := --length 0 --level-lsb 209.8 --pair-phases=0.12,0.37,0.96,0.26 \
+  --echo-rms 0.74,0.97,0.94,1.35 --seed 529
+LINE_FILES := $(foreach tag,$(LINE_CHANNELS),$(CHANNEL_DIR)/channel_$(tag).txt)
+LINE_DESIGNS := $(foreach tag,$(LINE_CHANNELS),$(CHANNEL_DIR)/coef_$(tag).txt)
+DESIGN_FILES += $(LINE_DESIGNS)
+
 TEST_TIMES := tests/bgt_test_times.txt
 LONG_LIST := tests/bgt_test_list_long.txt
 RUN_TESTS = $(PYTHON) scripts/bgt_run_tests.py --binary $(BINARY) --list tests/bgt_test_list.txt \
   --known tests/known_failures.txt --jobs $(JOBS)
 
 .PHONY: all build channels test long study clean
-.SECONDARY: $(CHANNEL_FILES)
+.SECONDARY: $(CHANNEL_FILES) $(LINE_FILES)
 
 all: test
 
@@ -110,6 +132,14 @@ $(CHANNEL_DIR)/channel_ser.txt: scripts/bgt_channel.py
 	@$(PYTHON) scripts/bgt_channel.py --length 100 --noise-level 0.015 --seed 1 --out $@
 
 MODEL_SCRIPTS := scripts/bgt_double_model.py scripts/bgt_lms_model.py
+
+# Static rules, so that no pattern rule of the cable channels takes these names
+$(LINE_FILES): $(CHANNEL_DIR)/channel_%.txt: scripts/bgt_channel.py
+	@$(PYTHON) scripts/bgt_channel.py --kind line $(LINE_ARGS_$*) --out $@
+
+# Designed at AFE phase 0, where the interpolator starts
+$(LINE_DESIGNS): $(CHANNEL_DIR)/coef_%.txt: $(CHANNEL_DIR)/channel_%.txt $(MODEL_SCRIPTS)
+	@$(PYTHON) scripts/bgt_double_model.py --channel $< --phase 0 --out $@
 
 $(CHANNEL_DIR)/coef_0m_fs.txt: $(CHANNEL_DIR)/channel_0m.txt $(MODEL_SCRIPTS)
 	@$(PYTHON) scripts/bgt_double_model.py --channel $< --full-scale --out $@

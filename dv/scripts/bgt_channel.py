@@ -56,6 +56,25 @@ TAPS = {"il": 64, "echo": 176, "next": 144, "fext": 64}
 PARTNER_MAIN = 0.75
 PARTNER_POST = 0.25
 
+# Symbol-spaced line of the start-up reports: raised-cosine pulse, line taps
+# per length, echo and NEXT tap laws on the local TX code, noise at the ADC
+LINE_TAPS = {0: (1.0, 0.04), 50: (0.68, 0.20, 0.07, 0.03, 0.015)}
+LINE_ROLLOFF = 0.5
+LINE_PRECURSOR = 8
+LINE_PATH_TAPS = {"il": 48, "echo": 112, "next": 64, "fext": 1}
+LINE_ECHO_TAPS = 80
+LINE_ECHO_HEAD = 3
+LINE_ECHO_DECAY = 10.0
+LINE_ECHO_RANGE = (0.4, 0.8)
+LINE_NEXT_TAPS = 30
+LINE_NEXT_DECAY = 8.0
+LINE_NEXT_RANGE = (0.03, 0.06)
+LINE_ADC_NOISE_LSB = 0.4
+
+# Block's DAC shaper at reset (SHAPER MAIN 96 and POST 32 of 128)
+DAC_MAIN = 0.75
+DAC_POST = 0.25
+
 
 def frequency_grid():
     return np.fft.rfftfreq(FFT_SIZE, FINE_STEP)
@@ -219,6 +238,121 @@ def generate(args):
     return skews, paths
 
 
+def raised_cosine(u):
+    u = np.asarray(u, dtype=float)
+    edge = np.abs(2.0 * LINE_ROLLOFF * u) == 1.0
+    denominator = np.where(edge, 1.0, 1.0 - (2.0 * LINE_ROLLOFF * u) ** 2)
+    value = np.sinc(u) * np.cos(np.pi * LINE_ROLLOFF * u) / denominator
+    return np.where(edge, np.pi / 4.0 * np.sinc(1.0 / (2.0 * LINE_ROLLOFF)), value)
+
+
+def line_pulse(u, length):
+    # Partner's 0.75/0.25 shaping through the symbol-spaced line taps
+    total = np.zeros_like(np.asarray(u, dtype=float))
+    for k, weight in enumerate(LINE_TAPS[length]):
+        total += weight * (PARTNER_MAIN * raised_cosine(u - k) + PARTNER_POST * raised_cosine(u - k - 1))
+    return total
+
+
+def partner_table(length, phase, taps):
+    # Row r, tap k: the pulse at u = k + r/128 + phase, delayed by
+    # LINE_PRECURSOR symbols so that the precursors fall on taps
+    rows = np.arange(PHASES)[:, None] / PHASES
+    return line_pulse(np.arange(taps)[None, :] + rows + phase - LINE_PRECURSOR, length)
+
+
+def undo_dac_shaper(code_taps, taps):
+    # The testbench drives the echo and NEXT paths with the DAC level
+    # 0.75 t[i] + 0.25 t[i-1], so the taps on the TX code are divided by it
+    out = np.zeros(taps)
+    padded = np.zeros(taps)
+    padded[:len(code_taps)] = code_taps
+    for k in range(taps):
+        out[k] = (padded[k] - (DAC_POST * out[k - 1] if k > 0 else 0.0)) / DAC_MAIN
+    return out
+
+
+def echo_code_taps(rng, rms):
+    scale = rng.uniform(*LINE_ECHO_RANGE)
+    draws = rng.uniform(0.0, 1.0, LINE_ECHO_TAPS)
+    k = np.arange(LINE_ECHO_TAPS)
+    taps = np.where(k < LINE_ECHO_HEAD, draws - 0.3,
+                    (draws - 0.5) * np.exp(-(k - LINE_ECHO_HEAD) / LINE_ECHO_DECAY))
+    taps = scale * taps
+    if rms is not None:
+        taps *= rms / np.sqrt(2.0 * np.sum(taps ** 2))
+    return taps
+
+
+def next_code_taps(rng):
+    scale = rng.uniform(*LINE_NEXT_RANGE)
+    draws = rng.uniform(0.0, 1.0, LINE_NEXT_TAPS)
+    return scale * (draws - 0.5) * np.exp(-np.arange(LINE_NEXT_TAPS) / LINE_NEXT_DECAY)
+
+
+def generate_line(args):
+    if int(args.length) not in LINE_TAPS or args.length != int(args.length):
+        raise SystemExit(f"bgt_channel: the line kind has no {args.length:g} m line")
+    length = int(args.length)
+    phases = parse_list(args.pair_phases, "--pair-phases")
+    echo_rms = parse_list(args.echo_rms, "--echo-rms") if args.echo_rms else [None] * PAIRS
+    rng = np.random.default_rng(args.seed)
+
+    tables = []
+    for rx in range(PAIRS):
+        tables.append(("il", rx, rx, partner_table(length, phases[rx], LINE_PATH_TAPS["il"])))
+        for source in range(PAIRS):
+            if source != rx:
+                tables.append(("fext", rx, source, np.zeros((PHASES, LINE_PATH_TAPS["fext"]))))
+
+    # Symbol-spaced echo and NEXT, the same at every phase
+    echo_levels = []
+    for rx in range(PAIRS):
+        code_taps = echo_code_taps(rng, echo_rms[rx])
+        echo_levels.append(np.sqrt(2.0 * np.sum(code_taps ** 2)))
+        row = undo_dac_shaper(code_taps, LINE_PATH_TAPS["echo"])
+        tables.append(("echo", rx, rx, np.tile(row, (PHASES, 1))))
+        for offset in range(1, PAIRS):
+            source = (rx + offset) % PAIRS
+            row = undo_dac_shaper(next_code_taps(rng), LINE_PATH_TAPS["next"])
+            tables.append(("next", rx, source, np.tile(row, (PHASES, 1))))
+
+    for rx in range(PAIRS):
+        samples = line_pulse(phases[rx] + np.arange(-4, 8), length)
+        first, second = sorted(np.argsort(samples)[-2:])
+        received = np.sqrt(2.0 * np.sum(samples ** 2))
+        print(f"bgt_channel: pair {rx} sampled at {phases[rx]:+.2f} UI "
+              f"({samples[first]:.3f}/{samples[second]:.3f}), "
+              f"received {received:.2f} and echo {echo_levels[rx]:.2f} levels rms", flush=True)
+    return phases, tables
+
+
+def parse_list(text, name):
+    values = [float(field) for field in text.split(",")]
+    if len(values) != PAIRS:
+        raise SystemExit(f"bgt_channel: {name} takes {PAIRS} values")
+    return values
+
+
+def write_line_channel(args, phases, tables):
+    with open(args.out, "w") as out:
+        out.write(f"format 1 0 {PHASES}\n")
+        out.write(f"length 0 0 {args.length:.3f}\n")
+        out.write(f"seed 0 0 {args.seed}\n")
+        out.write(f"echo_latency 0 0 {ECHO_LATENCY}\n")
+        out.write(f"level_lsb 0 0 {args.level_lsb:.6e}\n")
+        out.write(f"noise_rms 0 0 {0.0:.6e}\n")
+        out.write(f"adc_noise_rms 0 0 {LINE_ADC_NOISE_LSB:.6e}\n")
+        out.write(f"partner_shaper 0 0 {PARTNER_MAIN:.6e}\n")
+        out.write(f"partner_shaper 1 0 {PARTNER_POST:.6e}\n")
+        for pair, phase in enumerate(phases):
+            out.write(f"arrival_ui {pair} 0 {phase:.6e}\n")
+        for kind, rx, source, table in tables:
+            out.write(f"{kind} {rx} {source} {table.shape[1]}\n")
+            np.savetxt(out, table * args.level_lsb, fmt="%.6e")
+        out.write("end 0 0 0\n")
+
+
 def write_channel(args, skews, paths):
     with open(args.out, "w") as out:
         out.write(f"format 1 0 {PHASES}\n")
@@ -251,7 +385,25 @@ def main():
     parser.add_argument("--max-skew-ns", type=float, default=24.0)
     parser.add_argument("--echo-edge", type=int, default=0,
                         help="end the echo after this many symbols, with a reflection just before")
+    parser.add_argument("--kind", choices=("cable", "line"), default="cable",
+                        help="cable model, or the symbol-spaced line of the start-up reports (0 or 50 m)")
+    parser.add_argument("--pair-phases", default="",
+                        help="line kind: pulse time in UI at which each pair samples with the interpolator at "
+                             "code 0, from the centre of the partner's main raised-cosine term")
+    parser.add_argument("--echo-rms", default="",
+                        help="line kind: echo of each pair scaled to this rms in levels, instead of the drawn size")
     args = parser.parse_args()
+
+    if args.kind != "line" and (args.pair_phases or args.echo_rms):
+        parser.error("--pair-phases and --echo-rms apply to the line kind only")
+    if args.kind == "line":
+        args.pair_phases = args.pair_phases or "0,0,0,0"
+        print(f"bgt_channel: line kind, {args.length:g} m, {args.level_lsb:g} LSB per level, "
+              f"seed {args.seed}", flush=True)
+        phases, tables = generate_line(args)
+        write_line_channel(args, phases, tables)
+        print(f"bgt_channel: wrote {args.out}", flush=True)
+        return 0
 
     print(f"bgt_channel: {args.length:g} m, seed {args.seed}", flush=True)
     skews, paths = generate(args)

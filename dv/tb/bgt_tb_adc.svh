@@ -114,11 +114,11 @@ class bgt_tb_adc;
     return position & (PHASES - 1);
   endfunction
 
-  // Quantize one sample to 10 bits with rails
-  function int convert(real line_value, output real gained);
+  // Quantize one sample to 10 bits with rails, with noise added after the gain
+  function int convert(real line_value, output real gained, input real noise = 0.0);
     real rounded;
     int  code;
-    gained  = line_value * gain;
+    gained  = line_value * gain + noise;
     rounded = $floor(gained + 0.5);
     if (rounded > 511.0) code = 511;
     else if (rounded < -512.0) code = -512;

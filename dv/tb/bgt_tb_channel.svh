@@ -4,7 +4,9 @@ class bgt_tb_channel;
   real length_m;
   real level_lsb;
   real noise_rms;
+  real adc_noise_rms;
   int echo_latency;
+  real arrival_ui[NUM_PAIRS];
 
   // Tables are phase-major: entry phase * taps + tap
   int il_taps;
@@ -46,6 +48,8 @@ class bgt_tb_channel;
     noise_scale = 1.0;
     echo_scale = 1.0;
     echo_delay = 0;
+    adc_noise_rms = 0.0;
+    foreach (arrival_ui[pair]) arrival_ui[pair] = 0.0;
     clear();
   endfunction
 
@@ -111,6 +115,8 @@ class bgt_tb_channel;
           "length": length_m = value;
           "level_lsb": level_lsb = value;
           "noise_rms": noise_rms = value;
+          "adc_noise_rms": adc_noise_rms = value;
+          "arrival_ui": arrival_ui[first] = value;
           "echo_latency": echo_latency = int'(value);
           default: ;
         endcase
@@ -208,6 +214,27 @@ class bgt_tb_channel;
       if (source != pair) value += echo_scale * local_path(pair, source, index, position);
     if (noise_on) value += noise_scale * noise_rms * rng.gauss();
     return value;
+  endfunction
+
+  // Noise added at the ADC after the AFE gain. Channels without it draw
+  // nothing here, so that their stimulus stays as it was.
+  function real adc_noise();
+    if (adc_noise_rms == 0.0 || !noise_on) return 0.0;
+    return noise_scale * adc_noise_rms * rng.gauss();
+  endfunction
+
+  // Largest two neighbouring taps of a pair's far-end response at a partner
+  // phase, in levels, as the pulse samples that the pair sees there
+  function void pulse_samples(int pair, real phase, output real first, output real second);
+    int row;
+    int best;
+    row = int'($floor(phase * real'(PHASES))) & (PHASES - 1);
+    best = 0;
+    for (int tap = 1; tap < il_taps - 1; tap++)
+      if (il_table[pair][row*il_taps+tap] > il_table[pair][row*il_taps+best]) best = tap;
+    if (best > 0 && il_table[pair][row*il_taps+best-1] > il_table[pair][row*il_taps+best+1]) best--;
+    first = il_table[pair][row*il_taps+best] / level_lsb;
+    second = il_table[pair][row*il_taps+best+1] / level_lsb;
   endfunction
 
 endclass

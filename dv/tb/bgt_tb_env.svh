@@ -1,5 +1,14 @@
 // Testbench environment
 
+// Delay and phase at which each pair followed the partner when the status went OK
+class bgt_tb_follow_record;
+  longint cycle;
+  longint link_start;
+  bit counted[NUM_PAIRS];
+  int delay[NUM_PAIRS];
+  real phase[NUM_PAIRS];
+endclass
+
 class bgt_tb_env;
   virtual bgt_tb_if vif;
   string test_name;
@@ -70,6 +79,14 @@ class bgt_tb_env;
   int decision_count[NUM_PAIRS][5];
   int decision_other;
 
+  // Decisions against the partner at every rise of Loc_rcvr_status
+  bit follow_on;
+  int follow_pairs;
+  int follow_decision[NUM_PAIRS][FOLLOW_WINDOW];
+  real follow_time[NUM_PAIRS][FOLLOW_WINDOW];
+  longint follow_count[NUM_PAIRS];
+  bgt_tb_follow_record follow_records[$];
+
   // Echo and NEXT cancellation monitor
   bit cancel_on;
   int cancel_deskew[NUM_PAIRS];
@@ -125,6 +142,9 @@ class bgt_tb_env;
     align_phase = 0.0;
     align_search = 1'b0;
     cancel_on = 1'b0;
+    follow_on = 1'b0;
+    follow_pairs = (1 << NUM_PAIRS) - 1;
+    foreach (follow_count[pair]) follow_count[pair] = 0;
     clear_monitors();
 
     // Reset falls just after time zero, so that the asynchronous reset sees an edge
@@ -284,7 +304,7 @@ class bgt_tb_env;
             line_value = channel.sample(pair, index, local_position, far_time[lane]);
             if (adc.burst_symbols > 0 && ((adc.burst_pairs >> pair) & 1) != 0)
               line_value = (line_value >= 0.0) ? 1.0e6 : -1.0e6;
-            sample = adc.convert(line_value, gained);
+            sample = adc.convert(line_value, gained, channel.adc_noise());
             gained_history[pair][int'(index&HISTORY_MASK)] = gained;
             quant_history[pair][int'(index&HISTORY_MASK)] = real'(sample) - gained;
           end
@@ -351,6 +371,7 @@ class bgt_tb_env;
     end
     adc.command(int'(vif.dsp_afe_phase), int'(vif.dsp_afe_gain), dut_cycle < 0, problem);
     if (problem != "") fail(problem);
+    if (follow_on && vif.dsp_ctl_loc_rcvr_status === 1'b1 && !last_status) check_follow();
     last_status = vif.dsp_ctl_loc_rcvr_status === 1'b1;
 
     if (dut_cycle >= 64'(RX_LATENCY) && vif.dsp_dec_valid === 1'b1) monitor();
@@ -387,6 +408,14 @@ class bgt_tb_env;
           error_power[pair] += real'(error) * real'(error);
           level_power[pair] += real'(decision * decision);
           snr_count[pair]++;
+        end
+
+        // Decision and the partner time of its sample, DESKEW 0 as in every start-up
+        if (follow_on) begin
+          slot = int'(follow_count[pair] % FOLLOW_WINDOW);
+          follow_decision[pair][slot] = decision;
+          follow_time[pair][slot] = partner_time_history[int'((symbol0+position)&HISTORY_MASK)];
+          follow_count[pair]++;
         end
 
         // Partner symbol at the sampling instant of this RX position
@@ -589,6 +618,111 @@ class bgt_tb_env;
            best,
            align_matches[pair][best]
            ));
+    end
+    if (follow_on) compare_follow(label);
+  endfunction
+
+  // Match the last FOLLOW_WINDOW decisions of a pair with the partner's
+  // symbols and with their negation at every delay. The symbol of a decision
+  // is the partner symbol nearest to its sample less the delay, with the
+  // nearest symbol taken against the phase of the newest sample, as
+  // align_lock takes it against the phase of its search.
+  function void match_follow(int pair, output int best, output int matched, output int best_negated,
+                             output int negated, output real phase_reference);
+    int right[ALIGN_SEARCH_SPAN];
+    int inverse[ALIGN_SEARCH_SPAN];
+    int newest;
+    int slot;
+    int sent;
+    longint index;
+    newest = int'((follow_count[pair] - 1) % FOLLOW_WINDOW);
+    phase_reference = follow_time[pair][newest] - $floor(follow_time[pair][newest]);
+    foreach (right[delay]) begin
+      right[delay] = 0;
+      inverse[delay] = 0;
+    end
+    for (int age = 0; age < FOLLOW_WINDOW; age++) begin
+      slot = (newest - age + FOLLOW_WINDOW) % FOLLOW_WINDOW;
+      index = longint'($floor(follow_time[pair][slot] - phase_reference + 0.5));
+      for (int delay = 0; delay < ALIGN_SEARCH_SPAN; delay++) begin
+        sent = partner.symbol(pair, index - 64'(delay), SYMBOL_HISTORY);
+        if (sent == -99) continue;
+        if (follow_decision[pair][slot] == sent) right[delay]++;
+        if (follow_decision[pair][slot] == -sent) inverse[delay]++;
+      end
+    end
+
+    // Best delay, and the delay where the negation beats the symbols most
+    best = 0;
+    best_negated = 0;
+    for (int delay = 1; delay < ALIGN_SEARCH_SPAN; delay++) begin
+      if (right[delay] > right[best]) best = delay;
+      if (inverse[delay] - right[delay] > inverse[best_negated] - right[best_negated]) best_negated = delay;
+    end
+    matched = right[best];
+    negated = inverse[best_negated];
+  endfunction
+
+  // Verdict on one pair's last decisions, and whether it follows the partner
+  function bit follow_verdict(int pair, string label, output int delay, output real phase_reference);
+    int matched;
+    int best_negated;
+    int negated;
+    string verdict;
+    match_follow(pair, delay, matched, best_negated, negated, phase_reference);
+    if (FOLLOW_WINDOW - matched <= FOLLOW_ERRORS) verdict = "follows the partner";
+    else if (negated >= FOLLOW_WINDOW - FOLLOW_ERRORS) verdict = "decides the negated partner symbols";
+    else verdict = "does not follow the partner";
+    note($sformatf(
+         "%s: pair %0d %s: %0d of its last %0d decisions match the partner at delay %0d, %0d match the negation at delay %0d",
+         label, pair, verdict, matched, FOLLOW_WINDOW, delay, negated, best_negated));
+    return FOLLOW_WINDOW - matched <= FOLLOW_ERRORS;
+  endfunction
+
+  // Check every counted pair in a cycle in which the status goes OK
+  function void check_follow();
+    bgt_tb_follow_record record;
+    string label;
+    record = new();
+    record.cycle = dut_cycle;
+    record.link_start = phy.link_start;
+    label = $sformatf("status OK in cycle %0d", dut_cycle);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      record.counted[pair] = ((follow_pairs >> pair) & 1) != 0;
+      record.delay[pair] = -1;
+      record.phase[pair] = 0.0;
+      if (!record.counted[pair]) continue;
+      if (follow_count[pair] < FOLLOW_WINDOW) begin
+        fail($sformatf("%s with only %0d decisions of pair %0d to check", label, follow_count[pair], pair));
+        continue;
+      end
+      if (!follow_verdict(pair, label, record.delay[pair], record.phase[pair]))
+        fail($sformatf("%s while pair %0d does not follow the partner (more than %0d of its last %0d decisions wrong at every delay)",
+                       label, pair, FOLLOW_ERRORS, FOLLOW_WINDOW));
+    end
+    follow_records.push_back(record);
+  endfunction
+
+  // Compare the delays that align_lock found with those at every OK of this
+  // start, taking both to the phase of the OK. A phase that moved by half a
+  // UI or more since the OK is reported, because the delay is then ambiguous.
+  function void compare_follow(string label);
+    int expected;
+    real moved;
+    foreach (follow_records[index]) begin
+      if (follow_records[index].link_start != phy.link_start || phy.link_start < 0) continue;
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        if (!follow_records[index].counted[pair] || follow_records[index].delay[pair] < 0) continue;
+        moved = align_phase - follow_records[index].phase[pair];
+        expected = follow_records[index].delay[pair] - int'($floor(moved + 0.5));
+        if (moved - $floor(moved + 0.5) > 0.4 || moved - $floor(moved + 0.5) < -0.4)
+          note($sformatf("%s: pair %0d sampled %0.2f UI away from its phase at the OK in cycle %0d",
+                         label, pair, moved - $floor(moved + 0.5), follow_records[index].cycle));
+        if (align_delay[pair] != expected)
+          fail($sformatf(
+               "%s: pair %0d decides at delay %0d, but it followed the partner at delay %0d when the status went OK in cycle %0d",
+               label, pair, align_delay[pair], expected, follow_records[index].cycle));
+      end
     end
   endfunction
 

@@ -4,7 +4,7 @@ class bgt_tb_partner;
   partner_mode_e mode;
   bit force_silent;
   longint next_index;
-  int symbols[NUM_PAIRS][HISTORY];
+  int symbols[NUM_PAIRS][SYMBOL_HISTORY];
   int level_count[5];
   bgt_tb_rng rng;
 
@@ -51,7 +51,7 @@ class bgt_tb_partner;
     while (next_index <= last_index) begin
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         symbol = draw();
-        symbols[pair][int'(next_index&HISTORY_MASK)] = symbol;
+        symbols[pair][int'(next_index&SYMBOL_HISTORY_MASK)] = symbol;
         channel.push_partner(pair, next_index, real'(symbol));
         level_count[symbol+2]++;
       end
@@ -59,9 +59,10 @@ class bgt_tb_partner;
     end
   endfunction
 
-  function int symbol(int pair, longint index);
-    if (index < 0 || index >= next_index || index <= next_index - 64'(HISTORY)) return -99;
-    return symbols[pair][int'(index&HISTORY_MASK)];
+  // Symbol sent on a pair, or -99 where it is unknown or older than depth
+  function int symbol(int pair, longint index, int depth = HISTORY);
+    if (index < 0 || index >= next_index || index <= next_index - 64'(depth)) return -99;
+    return symbols[pair][int'(index&SYMBOL_HISTORY_MASK)];
   endfunction
 
   // Partner time, in partner symbols, of a local time in follower symbols.
@@ -75,6 +76,15 @@ class bgt_tb_partner;
       applied_ppm = frequency_offset_ppm;
     end
     return anchor_partner + (local_time - anchor_local) * period_ratio + arrival_offset;
+  endfunction
+
+  // Move the partner's clock forward by less than one symbol, so that its
+  // symbol instants fall on the local ones. A pending change of the offset
+  // is applied first. Call it only while the partner is silent.
+  function void align_clock(real local_time);
+    real lead;
+    lead = partner_time(local_time) - local_time;
+    arrival_offset += $ceil(lead) - lead;
   endfunction
 
 endclass

@@ -11,7 +11,9 @@ class bgt_tb_phy_control;
   longint partner_ok_delay;
   longint idle_cycles;
   longint min_state_cycles;
+  longint leader_silent_cycles;
   real follower_ppm;
+  bit align_leader_clock;
 
   // Role for the next start, taken on the edge that leaves IDLE
   bit role_pending;
@@ -43,7 +45,9 @@ class bgt_tb_phy_control;
     partner_ok_delay = 4000;
     idle_cycles = 64;
     min_state_cycles = 64;
+    leader_silent_cycles = 0;
     follower_ppm = 0.0;
+    align_leader_clock = 1'b0;
     role_pending = 1'b0;
     pending_leader = 1'b1;
     state_start = 0;
@@ -76,6 +80,12 @@ class bgt_tb_phy_control;
 
   function void report(longint cycle, string message);
     if (!quiet) $display("bgt_tb: phy control, cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Cycle from which the line carries training symbols: the follower's link
+  // start, because its partner trains from there, and the leader's own TRAINING
+  function longint training_start();
+    return dut_leader ? training_entry : link_start;
   endfunction
 
   // Begin from IDLE; the link leaves IDLE after idle_cycles
@@ -151,16 +161,21 @@ class bgt_tb_phy_control;
             role_pending = 1'b0;
           end
           partner.frequency_offset_ppm = dut_leader ? 0.0 : follower_ppm;
+          if (dut_leader && align_leader_clock) partner.align_clock(real'(2 * cycle));
           clear_records();
           link_start = cycle;
           starts++;
-          set_dut_state(cycle, dut_leader ? PHASE_TRAINING : PHASE_SILENT);
-          if (dut_leader) training_entry = cycle;
+          if (dut_leader && leader_silent_cycles == 0) begin
+            set_dut_state(cycle, PHASE_TRAINING);
+            training_entry = cycle;
+          end else begin
+            set_dut_state(cycle, PHASE_SILENT);
+          end
           set_partner_state(cycle, dut_leader ? PHASE_SILENT : PHASE_TRAINING);
         end
       end
       PHASE_SILENT: begin
-        if (dut_status && dwell) begin
+        if (dut_leader ? cycle - state_start >= leader_silent_cycles : dut_status && dwell) begin
           set_dut_state(cycle, PHASE_TRAINING);
           training_entry = cycle;
         end

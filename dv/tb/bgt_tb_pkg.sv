@@ -77,9 +77,15 @@ package bgt_tb_pkg;
   localparam int PHASES = 128;
   localparam int HISTORY = 1024;
   localparam longint HISTORY_MASK = 64'(HISTORY - 1);
+  localparam int SYMBOL_HISTORY = 4096;
+  localparam longint SYMBOL_HISTORY_MASK = 64'(SYMBOL_HISTORY - 1);
   localparam longint PARTNER_LOOKAHEAD = 4;
   localparam int AFE_COMMAND_DELAY = 3;
   localparam int ALIGN_SEARCH_SPAN = 48;
+
+  // Decisions checked when the status goes OK, and the wrong ones allowed
+  localparam int FOLLOW_WINDOW = 1024;
+  localparam int FOLLOW_ERRORS = 20;
 
   // Reset values of STEP_CTRL, one per schedule step
   localparam int unsigned STEP_CTRL_RESET[SCHED_STEPS] = '{

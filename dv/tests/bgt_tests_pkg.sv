@@ -948,6 +948,7 @@ package bgt_tests_pkg;
     bit full_scale;
     bit short_schedule;
     bit second_start;
+    reported_setting_t reported;
     env.cycles(1);
     if ($value$plusargs("MODEL_TRACE=%d", trace_interval))
       fork
@@ -1041,7 +1042,8 @@ package bgt_tests_pkg;
           "gate_change":
       test_gate(env, name);
       default: begin
-        if (phase_test_name(name, leader, phase)) test_phase_startup(env, leader, phase);
+        if (reported_setting(name, reported)) test_reported_start(env, name);
+        else if (phase_test_name(name, leader, phase)) test_phase_startup(env, leader, phase);
         else env.fail($sformatf("unknown test %s", name));
       end
     endcase

@@ -79,6 +79,7 @@
     env.adc_mode = ADC_CHANNEL;
     env.loop_timed = 1'b1;
     env.adc.check_commands = 1'b1;
+    env.follow_on = 1'b1;
     env.echo_position = design_position(env);
     env.partner.arrival_offset = real'(design_position(env)) / real'(PHASES);
     env.phy.enabled = 1'b0;
@@ -181,7 +182,7 @@
       env.fail($sformatf("%s: Loc_rcvr_status never went OK", label));
       return;
     end
-    symbols = 2 * (ok_cycle - env.phy.link_start);
+    symbols = 2 * (ok_cycle - env.phy.training_start());
     env.note($sformatf(
              "%s: Loc_rcvr_status OK %0d symbols after training start (target at most %0d)",
              label,
@@ -1172,4 +1173,183 @@
         env.adc.wraps_forward == env.adc.port_wraps_forward &&
               env.adc.wraps_backward == env.adc.port_wraps_backward,
         "the interpolator and the command wrapped a different number of times");
+  endtask
+
+  // Reported start-ups on the symbol-spaced line channels
+  localparam longint REPORT_LEADER_SILENT_CYCLES = 2000;
+  localparam longint REPORT_PARTNER_START_CYCLES = 14000;
+  localparam longint REPORT_PARTNER_OK_CYCLES = 4000;
+
+  typedef struct {
+    string tag;
+    int afe_delay;
+    int starts;
+    bit first_leader;
+    real first_ppm;
+    bit second_leader;
+    real second_ppm;
+  } reported_setting_t;
+
+  // Role, clock offset and AFE delay of each reported case. The length,
+  // level, arrival phases and echo are in its channel file (dv/Makefile).
+  function automatic bit reported_setting(string name, output reported_setting_t setting);
+    setting.starts = 1;
+    setting.afe_delay = AFE_COMMAND_DELAY;
+    setting.first_leader = 1'b0;
+    setting.first_ppm = FOLLOWER_PPM;
+    setting.second_leader = 1'b0;
+    setting.second_ppm = FOLLOWER_PPM;
+    case (name)
+      "closed_eye_sign_50m": begin
+        setting.tag = "line_sign_50m";
+        setting.afe_delay = 4;
+      end
+      "closed_eye_sign_50m_minus": begin
+        setting.tag = "line_sign_50m_minus";
+        setting.afe_delay = 4;
+        setting.first_ppm = -FOLLOWER_PPM;
+      end
+      "closed_eye_leader_50m": begin
+        setting.tag = "line_leader_50m";
+        setting.first_leader = 1'b1;
+      end
+      "closed_eye_leader_50m_afe2": begin
+        setting.tag = "line_leader_50m_afe2";
+        setting.afe_delay = 2;
+        setting.first_leader = 1'b1;
+      end
+      "closed_eye_restart_0m": begin
+        setting.tag = "line_restart_0m";
+        setting.starts = 2;
+        setting.first_leader = 1'b1;
+        setting.second_ppm = -FOLLOWER_PPM;
+      end
+      "closed_eye_restart_0m_leader": begin
+        setting.tag = "line_restart_0m_leader";
+        setting.starts = 2;
+        setting.second_leader = 1'b1;
+      end
+      "closed_eye_follower_50m": begin
+        setting.tag = "line_follower_50m";
+        setting.afe_delay = 2;
+      end
+      "windup_full_scale": setting.tag = "line_windup_0m";
+      "sparse_rail_full_scale": setting.tag = "line_sparse_rail_0m";
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Where each pair samples its pulse now, from the arrival phase in the
+  // channel file and the partner's phase at this cycle's first sample
+  function automatic void report_sampling(bgt_tb_env env, string label);
+    real phase;
+    real position;
+    real first;
+    real second;
+    string line;
+    phase = env.partner_time_history[int'((2*env.tb_cycle)&HISTORY_MASK)];
+    phase = phase - $floor(phase);
+    line = $sformatf("%s: interpolator code %0d, pairs sample their pulse at", label, env.adc.phase_code());
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      position = phase + env.channel.arrival_ui[pair];
+      position = position - $floor(position);
+      env.channel.pulse_samples(pair, phase, first, second);
+      line = {line, $sformatf(" %0d: +%0.2f UI (%0.3f/%0.3f)", pair, position, first, second)};
+    end
+    env.note(line);
+  endfunction
+
+  // Loop, gain and overload figures of a start
+  task automatic report_start_figures(bgt_tb_env env, string label);
+    int unsigned value;
+    int unsigned slips[2];
+    string line;
+    env.read_reg(ADDR_TIMING_FREQ, value);
+    env.read_reg(ADDR_CNT_SLIP_FWD, slips[0]);
+    env.read_reg(ADDR_CNT_SLIP_BACK, slips[1]);
+    line = $sformatf(
+        "%s: I %0d (%0.4f code per cycle, the partner needs %0.4f), slips since reset %0d forward %0d back",
+        label, int'(value), real'(int'(value)) / 16777216.0,
+        2.0 * real'(PHASES) * env.partner.frequency_offset_ppm * 1.0e-6, slips[0], slips[1]);
+    env.read_reg(ADDR_CNT_FREQ_CLAMP, value);
+    line = {line, $sformatf(", %0d frequency clamps", value)};
+    env.read_reg(ADDR_CNT_MAXWAIT, value);
+    line = {line, $sformatf(", %0d maxwait expiries", value)};
+    env.read_reg(REG_CNT_RAIL_STEP, value);
+    line = {line, $sformatf(", %0d rail steps, CNT_OVERLOAD", value)};
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      env.read_reg(REG_CNT_OVERLOAD + 4 * pair, value);
+      line = {line, $sformatf(" %0d", value)};
+    end
+    env.note({line, $sformatf(", %0d ADC samples on a rail", env.adc.clip_count)});
+  endtask
+
+  // Status rises of this start, in symbols from training start
+  function automatic void report_ok_rises(bgt_tb_env env, string label);
+    string line;
+    line = $sformatf("%s: status OK at", label);
+    foreach (env.phy.ok_rises[index])
+    if (env.phy.ok_rises[index] >= env.phy.link_start)
+      line = {line, $sformatf(" %0d", 2 * (env.phy.ok_rises[index] - env.phy.training_start()))};
+    env.note({line, " symbols from training start (none if empty)"});
+  endfunction
+
+  // Verdict on every pair's latest decisions, for the printout only
+  function automatic void report_follow(bgt_tb_env env, string label);
+    int delay;
+    real phase;
+    for (int pair = 0; pair < NUM_PAIRS; pair++)
+      if (env.follow_count[pair] >= FOLLOW_WINDOW) void'(env.follow_verdict(pair, label, delay, phase));
+  endfunction
+
+  // One start of a reported case. A leader stays SILENT first and its
+  // partner starts 14,000 cycles after its TRAINING. A leader that starts
+  // after a follower gets the partner's clock moved onto its own, so that it
+  // samples each pair at the arrival phase of the channel file.
+  task automatic run_reported_start(bgt_tb_env env, string tag, bit first, bit leader, real ppm);
+    string label;
+    longint ok;
+    label = $sformatf("%s %s, partner %s ppm", role_name(leader), tag, signed_figure(leader ? 0.0 : ppm));
+    env.note($sformatf("%s: start", label));
+    env.phy.leader_silent_cycles = REPORT_LEADER_SILENT_CYCLES;
+    env.phy.partner_ok_delay = leader ? REPORT_PARTNER_START_CYCLES : REPORT_PARTNER_OK_CYCLES;
+    if (first) begin
+      startup_setup(env, tag, leader, ppm, 1'b0);
+      env.note($sformatf("%0.1f ADC LSB per level at gain code 32, AFE delay %0d cycles, %0.2f LSB noise at the ADC",
+                         env.channel.level_lsb, env.adc.command_delay, env.channel.adc_noise_rms));
+    end else begin
+      env.note("link taken back through IDLE for the next start");
+      env.phy.follower_ppm = ppm;
+      env.phy.align_leader_clock = 1'b1;
+      env.phy.request_role(leader);
+      env.phy.go_idle(env.tb_cycle);
+    end
+    while (env.phy.dut_state == PHASE_IDLE) env.cycles(1);
+    report_sampling(env, $sformatf("%s, leaving IDLE", label));
+
+    wait_for_data(env, label, STARTUP_LIMIT_CYCLES);
+    report_sampling(env, $sformatf("%s, end of the start-up", label));
+    report_start_figures(env, label);
+    report_ok_rises(env, label);
+    if (env.phy.data_entry < 0) begin
+      report_follow(env, $sformatf("%s, end of the start-up", label));
+      return;
+    end
+    ok = leader ? first_ok_after(env, env.phy.training_entry) : follower_second_ok(env, label);
+    check_startup_time(env, label, ok);
+    check_data_decisions(env, $sformatf("%s in DATA", label));
+    report_progress(env, $sformatf("%s in DATA", label));
+    report_follow(env, $sformatf("%s in DATA", label));
+  endtask
+
+  task automatic test_reported_start(bgt_tb_env env, string name);
+    reported_setting_t setting;
+    void'(reported_setting(name, setting));
+    env.adc.set_command_delay(setting.afe_delay);
+    env.watchdog_cycles = 200000 * setting.starts;
+    run_reported_start(env, setting.tag, 1'b1, setting.first_leader, setting.first_ppm);
+    if (setting.starts > 1 && env.phy.data_entry >= 0)
+      run_reported_start(env, setting.tag, 1'b0, setting.second_leader, setting.second_ppm);
+    report_afe(env, name);
   endtask
