@@ -951,6 +951,7 @@ package bgt_tests_pkg;
     bit full_scale;
     bit short_schedule;
     bit second_start;
+    reported_setting_t reported;
     env.cycles(1);
     if ($value$plusargs("MODEL_TRACE=%d", trace_interval))
       fork
@@ -1045,7 +1046,8 @@ package bgt_tests_pkg;
       test_gate(env, name);
       "polarity_negated", "holdoff_pause": test_polarity(env, name);
       default: begin
-        if (phase_test_name(name, leader, phase)) test_phase_startup(env, leader, phase);
+        if (reported_setting(name, reported)) test_reported_start(env, name);
+        else if (phase_test_name(name, leader, phase)) test_phase_startup(env, leader, phase);
         else env.fail($sformatf("unknown test %s", name));
       end
     endcase
