@@ -14,19 +14,21 @@ and register is checked cycle by cycle against the fixed-point reference model.
 At 0 and 50 m both roles reach Loc_rcvr_status OK within the start-up target
 and decide without error in DATA in the listed runs: the leader at 0 m, at 50 m,
 near full scale and after a replug, and the loop-timed follower at 0 m and at
-50 m with the partner 150 ppm off. The follower's equalizer can still stall in
-TRAINING for some stimuli, a step of the partner's clock in DATA loses lock,
-and neither role starts up at 100 m where a pair's eye is closed at the shared
-sampling phase (see [Known issues](#known-issues)).
+50 m with the partner 150 ppm off. A pair that decides the negated partner
+symbols no longer qualifies and is started again. The follower's equalizer can
+still stall in TRAINING for some stimuli, a step of the partner's clock in DATA
+loses lock, and a pair whose arrival phase puts two nearly equal samples at its
+pulse peak can stay near 6 dB, so that the leader does not start up at such
+phases at 50 m and at 0 m after a follower start, and neither role starts up
+at 100 m. A follower near full scale at 0 m can wind its frequency to the
+limit in SILENT (see [Known issues](#known-issues)).
 
 The block is not released. A release needs the start-up at 100 m, every unit
 through `make pnr` and a gate-level replay of a top-level test. The netlist
 leaves reset from X with every output known (`make gate_reset`), and three
 of the ten units pass `make pnr` with the reset timed (two more passed with
 the reset untimed and are being laid out again), but none of the three
-holds yet. A pair that
-settles on the opposite sign in the start-up study (see the known issues) is
-also a form of data corruption that no test of the block has excluded.
+holds yet.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -66,8 +68,11 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
   signal and residual averages per pair, Loc_rcvr_status with hold times and
   thresholds per symbol set, minwait and maxwait, warm and cold restart, a
   retrain command, an overload hold-off that follows each rail sample
-  through the pipeline, and a per-pair gate that holds a pair's FFE, DFE and
-  gain trim in the gated steps until its MSE falls below MSE_GATE.
+  through the pipeline (the good run of the status pauses over it), a
+  per-pair gate that holds a pair's FFE, DFE and gain trim in the gated steps
+  until its MSE falls below MSE_GATE, and a polarity average per pair that
+  keeps a pair deciding the negated partner symbols from qualifying and
+  starts its equalizer again.
 - Timing recovery: Mueller-Muller detector over a register mask of pairs,
   with a term from the DFE's first tap and the FFE taps next to the main tap,
   weighted by the decisions, that gives the loop its lock point while the FFE
@@ -427,7 +432,10 @@ routing on its combinational read path.
 | The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles, because pair 0 settles near 16.9 dB, below the 18 dB OK threshold. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
 | The start-up study has not run its whole grid with one register set. Its leader half has run with the accepted set at 18 of its 144 points, and its follower half has run in full with the accepted set | time. With the accepted set (MSE gate, 18 dB OK threshold, 8,192-cycle hold) 157 of the 192 followers at 0 and 50 m pass, and none of the 96 at 100 m, which stay in SILENT. Of the others at 0 and 50 m, 14 stay in SILENT (10 of them with the frequency at FREQ_LIMIT), 14 stall in TRAINING step 7 with pairs below the gate (4 with the frequency at FREQ_LIMIT), one stalls in step 3 and 6 enter DATA and make decision errors, at least 4 of them on a pair that decides the negated symbols (below). These figures come from the cycle model before its step timing was mended |
 | The double-precision cycle model of the start-up study (`PortBatch` in `dv/scripts/bgt_lms_model.py`) now takes the timing and gain-loop modes from the step held in the cycle, but no grid has been run with exactly this form | time. With a model that took both modes one cycle early, and then with one that took them as now and also pipelined its averages by one cycle (tried in the block and not taken, below), 76 of the 96 followers at 0 and 50 m near full scale passed in both runs, with 18 outcomes changing both ways because the shared stimulus diverges from the first step change |
-| In the start-up study some followers near full scale enter DATA with one pair whose equalizer has settled on the opposite sign. That pair decides the negated partner symbols and counts about 12,700 of 16,000 decisions wrong while its MSE gives 19 to 28 dB, so Loc_rcvr_status qualifies it (4 of the 96 followers at 0 and 50 m near full scale, in the model runs before and after its step timing was mended) | the sign flips within about 2,000 cycles of SILENT step 1, after step 0 has raised the gain code and halved the gain trim, and the taps beside the main tap end at -0.43 to -0.73. Neither the status rules nor the specification look at the sign of a pair. The block's own start-ups near full scale (`full_scale_startup_leader`, `full_scale_startup_follower`) decide every symbol right, but no test runs the study's points in the block |
+| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair keeps that pair near 6 dB, so it does not reach OK: at 50 m with a pair at +0.78 or +0.79 UI (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2` listed), and at 0 m after a follower start with a pair at +0.51 UI (`closed_eye_restart_0m_leader` listed). In the start-up study 32 of 48 leaders at 0 and 50 m fail, most of them with one pair near 6 dB | decision-directed acquisition from a closed eye falls into the state of least output power. A summed FFE start (tap `P-1` at 1.25) was run in the study and left the same pairs near 6 dB in 27 of the 30 leaders that failed with both starts (see the test plan), so it is not in the design |
+| A follower near full scale at 0 m can wind its frequency to FREQ_LIMIT in SILENT step 1 and keep it there, with every pair between 6 and 11 dB and no first OK (`windup_full_scale` listed, seed 628; with seed 528 a pair instead stays near 6 dB at +0.71 UI) | the loop acquires while the FFE adapts on decisions that do not yet follow the partner, and no rule brings `I` back from the clamp |
+| Three reported start-up failures did not show in the testbench: a follower at -150 ppm with a pair at +0.73 UI, a follower at -150 ppm after a leader start at 0 m, and a follower at 50 m with two pairs near +0.72 UI (`closed_eye_sign_50m_minus`, `closed_eye_restart_0m`, `closed_eye_follower_50m` pass). In each run the follower's timing loop moved the named pair off its closed eye within SILENT | the tests keep the reported settings and their first seeds, and they show one draw of the stimulus each |
+| Every APB transfer draws from the testbench's shared random source, so adding a register read to a test changes its stimulus. `closed_eye_sign_50m` shows the negated pair with seed 621 and not with 521 | one seed per test shows one draw of a stimulus-dependent start-up |
 | The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
 | CI has been timed on 8 cores only. The last clean-clone `.ci/run` took 49.9 minutes there with a layout and the gate-level replay on the same cores (`make test` 2,286 s, `make mutants` 565 s, lint, elab, formal and coverage under a minute each), and an earlier one took 29.5 minutes without other work, within the half hour it aims at. On 2 cores it is likely to take about twice that | the top-level tests dominate. `clock_step_50m`, `clock_drift` and the four phase tests add about 860 s of simulation, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop, and no TRAINING step acquires. The specification states it, and PHY control's own link timer takes the port to IDLE |
