@@ -7,7 +7,7 @@ class bgt_ref_seq;
   localparam int TIMER_LIMIT = 1 << 24;
   localparam int MAXWAIT_LIMIT = (1 << 24) - 1;
   localparam longint AVERAGE_TOP = (longint'(1) << AVERAGE_W) - 1;
-  localparam int POLARITY_SHIFT = 8;
+  localparam int POLARITY_AVERAGE_SHIFT = 8;
   localparam int EQUALIZER_UNITS = (1 << int'(ADAPT_FFE)) | (1 << int'(ADAPT_DFE)) |
       (1 << int'(ADAPT_GAIN));
 
@@ -314,7 +314,7 @@ class bgt_ref_seq;
           average_residual[pair] =
               average_step(average_residual[pair], r * r * 256, regs.field(ADDR_AVERAGE, 8, 4));
           average_polarity[pair] =
-              average_step(average_polarity[pair], product * 256, POLARITY_SHIFT);
+              average_step(average_polarity[pair], product * 256, POLARITY_AVERAGE_SHIFT);
         end
       end
       if (negated_event[pair]) begin
