@@ -876,8 +876,9 @@ At the end of the cycle in which this rule fires, the FFE, DFE and gain trim of
 that pair are reinitialized (each unless frozen), its ``A_pol`` restarts at 0
 and its ``A_mse`` at its maximum, and its run counter restarts. The rule has a
 run counter per pair, counted whether or not the pair is in STATUS_PAIRS, which
-restarts and pauses with the failing run counters. It does not act while
-ADAPT_CTRL.SOFTWARE is set, and its counter then restarts. A restart of every
+restarts and pauses with the failing run counters. It acts in SILENT,
+TRAINING and DATA only, and not while ADAPT_CTRL.SOFTWARE is set, when its
+counter restarts. A restart of every
 average in the same cycle wins over the pair's own restart, with the same
 values.
 

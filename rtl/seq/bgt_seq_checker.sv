@@ -282,7 +282,7 @@ module bgt_seq_checker
       fail_fire_expected[p] = reg_seq_config.status_pairs[p] &&
           run_fires(failing_expected[p], hold_expected, fail_count[p], reg_seq_config.fail_hold);
       negative_expected[p] = (polarity_held[p] < 0);
-      negated_expected[p] = !reg_seq_config.software && run_fires(
+      negated_expected[p] = !reg_seq_config.software && (phs_seq_phase != PHASE_IDLE) && run_fires(
           negative_expected[p], hold_expected, negated_count[p], reg_seq_config.fail_hold);
       negated_restart_expected[p] = run_restart_expected || reg_seq_config.software
           || negated_expected[p];

@@ -134,7 +134,8 @@ module bgt_seq_status
       .run_seq_fire     (negated_fire)
   );
 
-  assign sts_seq_negated = negated_fire & ~{NUM_PAIRS{reg_sts_software}};
+  assign sts_seq_negated = negated_fire & ~{NUM_PAIRS{reg_sts_software}}
+      & {NUM_PAIRS{phs_sts_phase != PHASE_IDLE}};
 
   // Decide the status, NOT_OK first
   assign evaluate = (phs_sts_phase != PHASE_IDLE) && !seq_sts_hold;
