@@ -538,8 +538,9 @@ Reinitialization and gain steps
 A reinitialization of a unit sets every coefficient of the unit, in every pair,
 at the end of one cycle: echo, NEXT and DFE to 0, the FFE taps to 0 except the
 main tap, which takes FFE_MAIN_INIT, and the gain trim to GAIN_INIT (both as
-held in that cycle). A frozen unit is never reinitialized. The negated-pair rule of `Loc_rcvr_status`_ reinitializes the
-FFE, DFE and gain trim of one pair alone in the same way.
+held in that cycle). A frozen unit is never reinitialized. The negated-pair
+rule of `Loc_rcvr_status`_ reinitializes the FFE, DFE and gain trim of one pair
+alone in the same way.
 
 A step of the AFE gain code by the gain loop is compensated in the gain trim of
 every pair, ``AGC_COMP_DELAY`` = 9 cycles after the cycle in which the loop
@@ -753,8 +754,8 @@ restart, the restart wins.
 Averages
 ~~~~~~~~
 
-Each pair keeps three exponential averages of squares, each 31 bits wide with 8 fraction
-bits below the squared soft-symbol LSB (``2**-24`` level squared). For every
+Each pair keeps three exponential averages of squares, each 31 bits wide with
+8 fraction bits below the squared soft-symbol LSB (``2**-24`` level squared). For every
 symbol ``m`` whose updates are computed in cycle ``c``, in symbol order::
 
     A_mse <- A_mse + rshift(e[m]**2 * 256 - A_mse, MSE_SHIFT)
@@ -843,7 +844,8 @@ Loc_rcvr_status is evaluated in SILENT, TRAINING and DATA. With ``set`` the
 symbol set of cycle ``c``, pair ``p`` is good in cycle ``c`` when
 ``A_sig >= SIGNAL[set]``, ``A_mse < MSE_OK[set]`` and ``A_pol > 0``, and
 failing when ``A_mse > MSE_FAIL[set]``, or ``A_sig < SIGNAL[set]``, or
-``A_pol < 0``, or it is overloaded. Only the pairs in STATUS_PAIRS count. With STATUS_PAIRS 0 the good condition holds in
+``A_pol < 0``, or it is overloaded. Only the pairs in STATUS_PAIRS count. With
+STATUS_PAIRS 0 the good condition holds in
 every cycle and no pair counts as failing.
 
 * The status goes OK at the end of a cycle in which every counted pair has been
@@ -878,9 +880,8 @@ and its ``A_mse`` at its maximum, and its run counter restarts. The rule has a
 run counter per pair, counted whether or not the pair is in STATUS_PAIRS, which
 restarts and pauses with the failing run counters. It acts in SILENT,
 TRAINING and DATA only, and not while ADAPT_CTRL.SOFTWARE is set, when its
-counter restarts. A restart of every
-average in the same cycle wins over the pair's own restart, with the same
-values.
+counter restarts. A restart of every average in the same cycle wins over the
+pair's own restart, with the same values.
 
 A drop of the status from OK to NOT_OK in DATA counts one retrain in
 CNT_RETRAIN. PHY control then takes the port back through IDLE, and the block
@@ -1220,10 +1221,11 @@ decisions that do not yet follow the partner then falls into a state of least
 output power (the taps next to the main tap near -0.5 to -1, the gain trim at
 its limit) or settles on the negated partner symbols, and it does not leave
 either state. The leader holds its phase, so such a pair stays closed for the
-whole start. The polarity rule of `Loc_rcvr_status`_ keeps a negated pair from
-qualifying and starts its equalizer again. No start value of the FFE removes
-the state of least output power at every arrival phase (see the start-up study
-of the test plan).
+whole start. The FFE is held in step 12 so that the DFE's first tap can open
+such an eye first, but this does not free every such pair, and a summed FFE
+start (tap ``P-1`` at 1.25) left the same pairs in that state in the start-up
+study of the test plan. The polarity rule of `Loc_rcvr_status`_ keeps a
+negated pair from qualifying and starts its equalizer again.
 
 In step 12 the echo and NEXT cancellers keep adapting from the residual while
 the gain trim and DFE acquire, so that they follow the change of the FFE
