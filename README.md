@@ -140,7 +140,7 @@ The figures come from one `make test` run of the current design (seeds of
 | Figure | Target (specification) | Measured | Make target |
 |---|---|---|---|
 | Slicer SNR at 0 m with ideal coefficients, against the double model | within 0.5 dB | -0.21 to -0.05 dB (39.3 to 39.9 dB) | `make test` (`snr_0m`) |
-| Line and branch coverage of the RTL, checkers excluded, and the test plan's cover points | 90% each, every point hit | 97.6% of lines, 94.5% of branches, every point hit | `make coverage` |
+| Line and branch coverage of the RTL, checkers excluded, and the test plan's cover points | 90% each, every point hit | 97.8% of lines, 94.7% of branches, every point hit | `make coverage` |
 | Slicer SNR at 50 m, the same | within 0.5 dB | -0.17 to +0.08 dB (30.2 to 31.1 dB) | `make test` (`snr_50m`) |
 | Slicer SNR at 100 m, the same | within 0.5 dB | -0.09 to +0.05 dB (23.0 to 23.4 dB) | `make test` (`snr_100m`) |
 | Residual echo plus NEXT at 0 m, ideal coefficients, ADC quantization excluded | 45 dB below input | 53.8 to 55.8 dB (45.4 to 45.5 dB with ADC quantization counted) | `make test` (`echo_cancel_0m`) |
@@ -167,6 +167,10 @@ The figures come from one `make test` run of the current design (seeds of
 | Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles (pairs 1 and 2 near 6.4 and 8.8 dB); phase 80: no OK within 154,096 cycles, pair 0 settling near 16.9 dB below the 18 dB OK threshold (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
 | The same, follower at +150 ppm with the partner arriving at channel phase 0 and 48 | OK within 300,000 symbols, then SER within 1.5 times the model at its best phase | no OK, the follower stays in SILENT with pair 0 (phase 0) or pairs 1 and 3 (phase 48) between 13.8 and 17.3 dB; the model makes 0 errors in 4,000,000 at its best phase (missed) | `make test` (`phase_follower_100m_0`, `phase_follower_100m_48`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
+| A follower at 50 m, +150 ppm, whose pair 1 samples its pulse at +0.80 UI and settled on the negated partner symbols before the polarity rule | OK within 300,000 symbols, no pair qualified while it decides anything but the partner symbols | OK at 147,624 symbols, every pair follows the partner at every rise of the status, 16,000 decisions in DATA with none wrong | `make test` (`closed_eye_sign_50m`) |
+| A follower at 0 m near full scale whose pair 3 takes sparse rail samples in TRAINING (echo above its signal) | OK within 300,000 symbols | OK at 74,290 symbols, 16,000 decisions in DATA with none wrong | `make test` (`sparse_rail_full_scale`) |
+| A negated pair (FFE, echo and NEXT of pair 2 negated) | never good, started again FAIL_HOLD cycles after its polarity goes negative | the status stays NOT_OK, the rule fires 63 cycles after the first negative cycle with FAIL_HOLD 64, and every FFE, DFE and gain-trim coefficient of the pair reads its initial value | `make test` (`polarity_negated`) |
+| Isolated rail samples during the OK hold | the good run pauses over each hold-off and is not restarted | OK in the cycle the reference model gives | `make test` (`holdoff_pause`) |
 | Deliberate test bugs of `dv/mutants/mutants.tsv` caught | every row killed or proven equivalent, at most two waived | 28 of 30 killed, rows 7 and 27 proven equivalent with eqy, none waived, in the last clean-clone `.ci/run` | `make mutants` |
 
 The 10**6-symbol SER figure comes from the `ser_100m` test alone under the
