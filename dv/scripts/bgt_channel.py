@@ -334,17 +334,22 @@ def parse_list(text, name):
     return values
 
 
+def write_header(out, args, noise_rms, adc_noise_rms=None):
+    out.write(f"format 1 0 {PHASES}\n")
+    out.write(f"length 0 0 {args.length:.3f}\n")
+    out.write(f"seed 0 0 {args.seed}\n")
+    out.write(f"echo_latency 0 0 {ECHO_LATENCY}\n")
+    out.write(f"level_lsb 0 0 {args.level_lsb:.6e}\n")
+    out.write(f"noise_rms 0 0 {noise_rms:.6e}\n")
+    if adc_noise_rms is not None:
+        out.write(f"adc_noise_rms 0 0 {adc_noise_rms:.6e}\n")
+    out.write(f"partner_shaper 0 0 {PARTNER_MAIN:.6e}\n")
+    out.write(f"partner_shaper 1 0 {PARTNER_POST:.6e}\n")
+
+
 def write_line_channel(args, phases, tables):
     with open(args.out, "w") as out:
-        out.write(f"format 1 0 {PHASES}\n")
-        out.write(f"length 0 0 {args.length:.3f}\n")
-        out.write(f"seed 0 0 {args.seed}\n")
-        out.write(f"echo_latency 0 0 {ECHO_LATENCY}\n")
-        out.write(f"level_lsb 0 0 {args.level_lsb:.6e}\n")
-        out.write(f"noise_rms 0 0 {0.0:.6e}\n")
-        out.write(f"adc_noise_rms 0 0 {LINE_ADC_NOISE_LSB:.6e}\n")
-        out.write(f"partner_shaper 0 0 {PARTNER_MAIN:.6e}\n")
-        out.write(f"partner_shaper 1 0 {PARTNER_POST:.6e}\n")
+        write_header(out, args, 0.0, LINE_ADC_NOISE_LSB)
         for pair, phase in enumerate(phases):
             out.write(f"arrival_ui {pair} 0 {phase:.6e}\n")
         for kind, rx, source, table in tables:
@@ -355,14 +360,7 @@ def write_line_channel(args, phases, tables):
 
 def write_channel(args, skews, paths):
     with open(args.out, "w") as out:
-        out.write(f"format 1 0 {PHASES}\n")
-        out.write(f"length 0 0 {args.length:.3f}\n")
-        out.write(f"seed 0 0 {args.seed}\n")
-        out.write(f"echo_latency 0 0 {ECHO_LATENCY}\n")
-        out.write(f"level_lsb 0 0 {args.level_lsb:.6e}\n")
-        out.write(f"noise_rms 0 0 {args.noise_level * args.level_lsb:.6e}\n")
-        out.write(f"partner_shaper 0 0 {PARTNER_MAIN:.6e}\n")
-        out.write(f"partner_shaper 1 0 {PARTNER_POST:.6e}\n")
+        write_header(out, args, args.noise_level * args.level_lsb)
         for pair, skew in enumerate(skews):
             out.write(f"skew_ns {pair} 0 {skew * 1e9:.6e}\n")
         for kind, rx, source, fine in paths:
