@@ -216,11 +216,14 @@ block was mapped again, because the RTL of the other five blocks is the same
 as in the third run, whose netlists it joins: 2,122,252 cells (46,342 flops)
 and a worst setup slack of +0.250 ns at the slow corner after 15,211 buffers
 (-5.87 ns with the nets unbuffered), again on the timing loop's frequency
-update. The table below is from this run. A fifth run mapped all six
-blocks again from the same RTL and gave the same figures: 2,122,252 cells,
-46,342 flops, 15,211 buffers and +0.250 ns. The rounding of the LMS steps in
-the cancellers and the DFE was restructured after it, with the same outputs
-(see the layout below), and `make synth` has not been run on that RTL.
+update. A fifth run mapped all six blocks again from the same RTL and gave
+the same figures: 2,122,252 cells, 46,342 flops, 15,211 buffers and
++0.250 ns. The sixth run is of the current revision, which adds the
+polarity average, the negated-pair rule and the paused good run and has the
+LMS step rounding restructured: 2,136,873 cells (46,490 flops) and a worst
+setup slack of +0.354 ns at the slow corner after 14,778 buffers (-5.92 ns
+with the nets unbuffered), on the timing loop's frequency update. The table
+below is from this run.
 
 The timing of `make synth` also checks the release of the synchronized
 reset. The block's `rst_n` port reaches only the asynchronous pins of the
@@ -233,8 +236,12 @@ and removal slack after it, and again after the unit table, once the
 resizer's pre-placement repair has buffered those nets too. The script
 reads only the slow library, so every figure it gives, removal included, is
 at the slow corner, and removal at the fast corner is checked by `make pnr`
-alone. `make synth` has not been run with this script, and the figures in
-this section were taken with the reset untimed. The script was run on a
+alone. In the sixth run the fanout-16 buffering left the synchronized reset
+as one net to every reset flop, so its worst recovery slack there is
+-572.341 ns (removal +579.208 ns), which is the delay of that unbuffered net
+and no figure of the block. After the pre-placement repair (155,108 more
+buffers) the worst recovery slack is +14.157 ns and the worst removal slack
++1.252 ns, both at the slow corner. The script was also run on a
 netlist of `bgt_agc` behind the synchronizer, mapped by the flow of
 `syn/config.mk` and constrained with the clock, the uncertainty and the
 reset false path of `syn/constraint.sdc`. The wrapper and its SDC were kept
@@ -247,14 +254,14 @@ outside the repository.
 
 | Unit (pair 0 for the per-pair units) | Worst setup slack (ns) | Endpoint |
 |---|---|---|
-| `u_timing` | +0.250 | `tr_reg_freq[28]` |
-| `u_seq` | +1.121 | `g_average[2].u_mse/avg_seq_value[29]` |
-| `u_ffe` | +1.701 | `u_lms/lms_reg_clamp[1]` |
-| `u_dfe_slicer` | +2.382 | `dfe_dsk_soft[21]` |
-| `u_agc` | +4.476 | `window_peak[7]` |
-| `u_apb_regs` | +4.940 | `u_counter_bank/g_port[7].u_counter/cnt_regs_count[14]` |
-| `u_echo_canceller` | +5.241 | `u_bank/cbk_lms_coef[1902]` |
-| `u_next_canceller` | +5.393 | `u_bank/cbk_lms_coef[3222]` |
+| `u_timing` | +0.354 | `tr_reg_freq[30]` |
+| `u_seq` | +1.100 | `g_average[0].u_mse/avg_seq_value[29]` |
+| `u_ffe` | +1.616 | `u_lms/lms_reg_clamp[1]` |
+| `u_dfe_slicer` | +2.376 | `dfe_dsk_soft[21]` |
+| `u_next_canceller` | +3.695 | `u_bank/cbk_lms_coef[3222]` |
+| `u_echo_canceller` | +3.778 | `u_bank/cbk_lms_coef[1902]` |
+| `u_agc` | +4.873 | `window_peak[2]` |
+| `u_apb_regs` | +4.893 | `u_counter_bank/g_port[7].u_counter/cnt_regs_count[14]` |
 | `u_tx_history` | +10.307 | `txh_cancel_hist[0]` |
 | `u_phase_input` | +10.308 | `seq_phase[0]` |
 | `u_deskew` | +13.996 | `dsk_pcs_soft[10]` |
@@ -430,7 +437,7 @@ routing on its combinational read path.
 | `make gate_sim` has not completed a replay on the netlist of `make synth`. The replay of `smoke` (233 cycles) on the fourth run's netlist had checked about 60 cycles with no mismatch when it was stopped, and on the fifth run's netlist it had passed cycle 150 but not cycle 170 after 2 hours 20 minutes, with its output still buffered. No test with loaded or adapting coefficients has been replayed | run time. Icarus needs 16 s or more of processor time per cycle of the 2.1-million-cell netlist, so `smoke` takes an hour or more after the netlist has loaded, and `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 40 hours. The compile peaks at 16.6 GB, so both gate-level targets need a machine with about 20 GB free |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps. The block matches the reference model bit for bit |
 | The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only, and its start-up times are not compared with the block's in a test |
-| The 1 ns of setup slack before placement that placement and wires need is missed by one path. The fourth `make synth` run meets 16 ns at the slow corner with +0.250 ns (+0.269 ns in the third), on the timing loop's frequency update, and every other unit keeps more than 1 ns (sequencer +1.12 ns) | the path runs from the phase input's register through a net of fanout 82 that the fanout-16 buffering leaves as it is (3.97 ns), the sequencer's status rules and the timing mode into the loop's frequency update. Registering the timing mode would add a cycle between the sequencer and the loop, which the specification does not state. The earlier misses (the detector path at -1.29 ns and the gain trim at -0.28 ns) are closed, at +8 ns and +5.6 ns in unit runs. Timing it again after placement and routing needs a layout of the whole block, which has not been made |
+| The 1 ns of setup slack before placement that placement and wires need is missed by one path. The sixth `make synth` run meets 16 ns at the slow corner with +0.354 ns (+0.250 ns in the fourth), on the timing loop's frequency update, and every other unit keeps more than 1 ns (sequencer +1.10 ns) | the path runs from the phase input's register through a net of fanout 82 that the fanout-16 buffering leaves as it is (3.97 ns), the sequencer's status rules and the timing mode into the loop's frequency update. Registering the timing mode would add a cycle between the sequencer and the loop, which the specification does not state. The earlier misses (the detector path at -1.29 ns and the gain trim at -0.28 ns) are closed, at +8 ns and +5.6 ns in unit runs. Timing it again after placement and routing needs a layout of the whole block, which has not been made |
 | The follower's timing loop responds weakly in DATA, so a step of the partner's clock from -150 to +150 ppm makes it decide wrongly from about 240 cycles after the step and drops the status 2,530 cycles after it (`clock_step_50m`, `phase_wraps` listed) | the detector gives only 14 to 19 units per code in DATA, against about 230 from the tap-term slope that the specification states, because the DFE's first tap takes up the change of the first postcursor that the Mueller-Muller term sees and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that gives a loop time constant of about 2,700 cycles, and in the 550 cycles after the step `I` moves only from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step, so the testbench is not at fault |
 | The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the weak loop response above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from pair 3, which was still converging at OK |
 | The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles, because pair 0 settles near 16.9 dB, below the 18 dB OK threshold. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
@@ -453,7 +460,7 @@ routing on its combinational read path.
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
 | The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
-| Synthesized area is large (2,122,252 cells in the fourth `make synth` run) | no area target is set |
+| Synthesized area is large (2,136,873 cells in the sixth `make synth` run) | no area target is set |
 | The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the port then waits for a maxwait expiry, after the start-up target (review case 46, `phase_leader_100m_80`) |
 | Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed. Writing a result variable in those functions and returning it once would make them count |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
