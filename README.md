@@ -21,10 +21,10 @@ sampling phase (see [Known issues](#known-issues)).
 
 The block is not released. A release needs the start-up at 100 m, every unit
 through `make pnr` and a gate-level replay of a top-level test. The netlist
-leaves reset from X with every output known (`make gate_reset`), and three
-of the ten units pass `make pnr` with the reset timed (two more passed with
-the reset untimed and are being laid out again), but none of the three
-holds yet. A pair that
+leaves reset from X with every output known (`make gate_reset`), but none
+of the three holds yet. Four of the ten units pass `make pnr` with the reset
+timed, and `bgt_apb_regs`, which passed with it untimed, has not finished
+again. A pair that
 settles on the opposite sign in the start-up study (see the known issues) is
 also a form of data corruption that no test of the block has excluded.
 
@@ -340,20 +340,18 @@ the run time is the sum of the wall times of the unit's flow steps.
 | `bgt_deskew` | full | 678 | 15,520 | 2.558 | 0.434 | 9.555 | 0.795 | 3.162 | 0.181 | 10.824 | 0.486 | 0 | 0 | 18 min | pass |
 | `bgt_agc` | full | 2,010 | 23,025 | 2.201 | 0.477 | 10.054 | 0.768 | 3.165 | 0.195 | 11.005 | 0.479 | 0 | 0 | 49 min | pass |
 | `bgt_tx_history` | full | 2,124 | 43,491 | 2.397 | 0.455 | 8.461 | 0.928 | 3.098 | 0.187 | 10.379 | 0.534 | 0 | 0 | 22 min | pass |
-| `bgt_timing` | full | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished (placement) |
-| `bgt_apb_regs` | full | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished (global routing) |
+| `bgt_timing` | full | 10,593 | 114,037 | 2.376 | 0.466 | 9.085 | 1.003 | 3.173 | 0.206 | 10.642 | 0.556 | 0 | 0 | 113 min | pass |
+| `bgt_apb_regs` | full | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished (detailed routing) |
 | `bgt_echo_canceller` | `TAPS 20` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_next_canceller` | `TAPS 8` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_ffe` | `TAPS 3 CURSOR 1` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_seq_average` | one average | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_dfe_slicer` | `TAPS 5` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 
-In its earlier run, with the reset untimed, the detailed router of
-`bgt_timing` reported 10,153 violations after its first pass and 5,950, 5,881, 406, 2 and 0 after the next five. The count of
-the first pass grows with the wire length of the unit (about 28 per
-millimetre, against 23 in `bgt_agc`), global routing left no overflow with
-at most 27 percent of any layer in use, and the router cleared them with
-its default settings.
+The detailed router of `bgt_timing` reported 9,472 violations after its
+first pass and 6,059, 5,604, 313 and 2 after the next four. One violation
+then stayed for six passes and was cleared in the twelfth, with the
+router's default settings.
 
 The runs that did not finish are listed below with the stage they reached
 and their figures after global routing, which are estimates and not
@@ -435,7 +433,7 @@ routing on its combinational read path.
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
-| `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc` and `bgt_tx_history` pass with the reset timed. `bgt_timing` and `bgt_apb_regs` passed with the reset untimed, and their runs with it timed have not finished. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
+| `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc`, `bgt_tx_history` and `bgt_timing` pass with the reset timed. `bgt_apb_regs` passed with the reset untimed, and its run with it timed has not finished. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
 | `bgt_ffe` at 3 taps misses setup by 0.08 ns after global routing in two runs, from the slicer error input (`dfe_ffe_error[19]`) to the tap bank (`u_tap_bank.bank_lms_stored[54]`) | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block. The gain-trim update, which failed in `make synth`, is not among the failing paths. A register on the error inside the FFE would add a cycle to the stated LMS error delay, so it has not been made. Rewrites of the tap product (radix-4 Booth digits, radix-8 digit tables, regressor multiples registered a cycle ahead) and of the update's final adders (carry-select halves) were each synthesized with the unit's flow and left less slack before placement than the present form, and in the present netlist ABC has rebuilt the update's prefix adder on this path into a carry chain along most of the coefficient width. The margin has therefore not been found in the RTL |
 | `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
