@@ -24,9 +24,8 @@ through `make pnr` and a gate-level replay of a top-level test. The netlist
 leaves reset from X with every output known (`make gate_reset`), but none
 of the three holds yet. Four of the ten units pass `make pnr` with the reset
 timed, and `bgt_apb_regs`, which passed with it untimed, has not finished
-again. A pair that
-settles on the opposite sign in the start-up study (see the known issues) is
-also a form of data corruption that no test of the block has excluded.
+again. A pair that settles on the opposite sign in the start-up study (see
+the known issues) is also a form of data corruption that no test of the block has excluded.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -433,6 +432,7 @@ routing on its combinational read path.
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
+| `make synth` has not been run since its timing checks the reset release, so the whole design has no recovery or removal figure, and the run time of the added pre-placement repair on 2.1 million cells is not known | it is to be run on the final revision. The unit layouts give the synchronized reset a quarter of the cycle for the net across the block, as every other unit input, and the reset tree of the whole block must fit in it |
 | `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc`, `bgt_tx_history` and `bgt_timing` pass with the reset timed. `bgt_apb_regs` passed with the reset untimed, and its run with it timed has not finished. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
 | `bgt_ffe` at 3 taps misses setup by 0.08 ns after global routing in two runs, from the slicer error input (`dfe_ffe_error[19]`) to the tap bank (`u_tap_bank.bank_lms_stored[54]`) | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block. The gain-trim update, which failed in `make synth`, is not among the failing paths. A register on the error inside the FFE would add a cycle to the stated LMS error delay, so it has not been made. Rewrites of the tap product (radix-4 Booth digits, radix-8 digit tables, regressor multiples registered a cycle ahead) and of the update's final adders (carry-select halves) were each synthesized with the unit's flow and left less slack before placement than the present form, and in the present netlist ABC has rebuilt the update's prefix adder on this path into a carry chain along most of the coefficient width. The margin has therefore not been found in the RTL |
 | `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
