@@ -25,7 +25,8 @@ leaves reset from X with every output known (`make gate_reset`), but none
 of the three holds yet. Four of the ten units pass `make pnr` with the reset
 timed, and `bgt_apb_regs`, which passed with it untimed, has not finished
 again. A pair that settles on the opposite sign in the start-up study (see
-the known issues) is also a form of data corruption that no test of the block has excluded.
+the known issues) is also a form of data corruption that no test of the
+block has excluded.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
