@@ -313,9 +313,9 @@ of that check. Before placement the reset is one unbuffered net to every
 reset pin. When the floorplan step of `bgt_apb_regs` was run with the
 checks on, that net missed recovery by up to 15.3 ns, and the setup repair
 found 2,095 violating endpoints, all of them reset pins that it cannot mend,
-so `syn/pnr_repair.tcl` turns the
-two checks off in that step. Global placement buffers the net in its own
-`repair_design`, and every stage from there on times the checks.
+so `syn/pnr_repair.tcl` turns the two checks off in that step. Global
+placement buffers the net in its own `repair_design`, and every stage from
+there on times the checks.
 
 You choose the units and a unit's size with make variables, for example:
 
@@ -356,8 +356,8 @@ router's default settings.
 The runs that did not finish are listed below with the stage they reached
 and their figures after global routing, which are estimates and not
 sign-off figures. They were made with `rst_n` as a false path, so they
-contain no recovery or removal check. Every worst setup path in the table is at the slow
-corner, and every hold slack is +0.20 ns or more. The cancellers and the DFE
+contain no recovery or removal check. Every worst setup path in the table is
+at the slow corner, and every hold slack is +0.20 ns or more. The cancellers and the DFE
 were laid out twice. The second runs reached the same figures after global
 routing as the first for the cancellers, and the DFE's second run has the
 rounding of the LMS steps restructured (below). The second canceller runs
