@@ -344,8 +344,12 @@ Each unit runs in a clean folder under `PNR_WORK` (`build/pnr` by default),
 `PNR_JOBS` units at a time on `PNR_CORES` cores each (2 and 2 by default).
 
 The figures below come from `make pnr` on 2 cores per unit of a machine
-shared with other runs, read by `syn/bgt_pnr_report.py`, from the current
-revision with the reset timed. `bgt_tx_history`, `bgt_deskew` and `bgt_agc`
+shared with other runs, read by `syn/bgt_pnr_report.py`, with the reset
+timed. `bgt_deskew`, `bgt_agc`, `bgt_tx_history` and `bgt_timing` have the
+RTL of the current revision. The `bgt_apb_regs` run was of the revision
+before the POLARITY registers and was stopped in detailed routing, and
+`bgt_ffe` (which now exports three of its update regressors) and
+`bgt_seq_average` were not run again. `bgt_tx_history`, `bgt_deskew` and `bgt_agc`
 ran in one `make pnr` with `PNR_JOBS=2`, and `bgt_apb_regs` and `bgt_timing`
 each in its own `make pnr` next to it. Slacks are in ns at 16 ns, cells and
 area count every cell of the routed layout except fill and decap cells, and
@@ -453,7 +457,7 @@ routing on its combinational read path.
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
 | `make synth` has not been run since its timing checks the reset release, so the whole design has no recovery or removal figure, and the run time of the added pre-placement repair on 2.1 million cells is not known | it is to be run on the final revision. The unit layouts give the synchronized reset a quarter of the cycle for the net across the block, as every other unit input, and the reset tree of the whole block must fit in it |
-| `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc`, `bgt_tx_history` and `bgt_timing` pass with the reset timed. `bgt_apb_regs` passed with the reset untimed, and its run with it timed has not finished. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
+| `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc`, `bgt_tx_history` and `bgt_timing` pass with the reset timed. `bgt_apb_regs` passed with the reset untimed before the POLARITY registers were added, and has not been laid out with them or with the reset timed. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
 | `bgt_ffe` at 3 taps misses setup by 0.08 ns after global routing in two runs, from the slicer error input (`dfe_ffe_error[19]`) to the tap bank (`u_tap_bank.bank_lms_stored[54]`) | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block. The gain-trim update, which failed in `make synth`, is not among the failing paths. A register on the error inside the FFE would add a cycle to the stated LMS error delay, so it has not been made. Rewrites of the tap product (radix-4 Booth digits, radix-8 digit tables, regressor multiples registered a cycle ahead) and of the update's final adders (carry-select halves) were each synthesized with the unit's flow and left less slack before placement than the present form, and in the present netlist ABC has rebuilt the update's prefix adder on this path into a carry chain along most of the coefficient width. The margin has therefore not been found in the RTL |
 | `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
