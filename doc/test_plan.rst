@@ -424,10 +424,13 @@ every pair that failed.
    * - ``closed_eye_sign_50m``
      - follower at +150 ppm, 50 m, 79.1 LSB per level, AFE delay 4, phases
        +0.12, +0.81, +0.35 and +0.25 UI, test seed 621
-     - a pair that qualifies with the negated partner symbols. Pair 1, at
-       +0.80 UI (0.437/0.391), decides the negated symbols at both OKs (first
-       OK at 65,482 symbols, second at 236,140), the status stays OK with its
-       MSE at 27.0 dB, and 3,221 of its 4,000 decisions in DATA are wrong.
+     - a pair that settles on the negated partner symbols. Before the
+       polarity rule pair 1, at +0.80 UI (0.437/0.391), decided the negated
+       symbols at both OKs (first OK at 65,482 symbols, second at 236,140),
+       the status stayed OK with its MSE at 27.0 dB, and 3,221 of its 4,000
+       decisions in DATA were wrong. With the rule the first OK comes at
+       81,566 symbols and the second at 147,624, every pair follows the
+       partner at both, and none of 16,000 decisions in DATA is wrong.
        The same channel with seed 521, and with pair 1 at +0.78 or +0.84 UI,
        passes: the loop moves pair 1 to +0.71 to +0.78 UI and it trains with
        the right sign
@@ -493,10 +496,14 @@ every pair that failed.
        second OK. The first OK comes at 28,920 symbols at gain code 21, step
        3 takes the code to 13, every pair then reaches 35.6 to 45.2 dB, but
        pair 3 counts 188 overloads (pairs 0 to 2 count 0, 3 and 1) and 204
-       samples reach a rail, and no second OK comes within 154,096 cycles
+       samples reach a rail. Before the good run paused over a hold-off, no
+       second OK came within 154,096 cycles. With the pause it comes at
+       74,290 symbols, and none of 16,000 decisions in DATA is wrong
 
-Six of the nine tests show the reported failure on the current design and are
-listed in ``known_failures.txt``. Two of them needed another stimulus seed
+Six of the nine tests showed the reported failure on the design before the
+polarity rule and the paused good run. With them ``closed_eye_sign_50m`` and
+``sparse_rail_full_scale`` pass, and the other four are listed in
+``known_failures.txt``. Two of them needed another stimulus seed
 than the first one tried (621 instead of 521, 628 instead of 528), and the
 table gives what the first seed showed. In the three that pass, the follower's
 loop moved the named pair away from its closed eye within the first steps of
