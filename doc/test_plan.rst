@@ -1176,8 +1176,10 @@ The same run with the main tap alone passed 94 of 144 start-ups: the leaders
 as in the table, and 78 of 96 followers (0 m: 10, 12, 11 and 10 of 12 at
 nominal +150 and -150 ppm and full +150 and -150 ppm, 50 m: 10, 9, 7 and 9 of
 12). Three of the followers at 50 m and +150 ppm (one nominal, two full)
-entered DATA with a negated pair, 12,664 to 12,731 of 16,000 decisions wrong,
-which the polarity rule now keeps from qualifying.
+entered DATA with a negated pair, 12,664 to 12,731 of 16,000 decisions wrong.
+The polarity rule was added after this run, and the grid has not been run
+again with it. In the block it keeps such a pair from qualifying
+(``closed_eye_sign_50m``).
 
 The grid figures above were taken before two rules of the design review
 (cases 43 and 44) entered the specification and the cycle model: the follower
