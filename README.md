@@ -21,12 +21,11 @@ sampling phase (see [Known issues](#known-issues)).
 
 The block is not released. A release needs the start-up at 100 m, every unit
 through `make pnr` and a gate-level replay of a top-level test. The netlist
-leaves reset from X with every output known (`make gate_reset`), but none
-of the three holds yet. Four of the ten units pass `make pnr` with the reset
-timed, and `bgt_apb_regs`, which passed with it untimed, has not finished
-again. A pair that settles on the opposite sign in the start-up study (see
-the known issues) is also a form of data corruption that no test of the
-block has excluded.
+leaves reset from X with every output known (`make gate_reset`), and five of
+the ten units pass `make pnr` with the reset release timed, but none of the
+three holds yet. A pair that settles on the opposite sign in the start-up
+study (see the known issues) is also a form of data corruption that no test
+of the block has excluded.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -331,9 +330,14 @@ The figures below come from `make pnr` on 2 cores per unit of a machine
 shared with other runs, read by `syn/bgt_pnr_report.py`, from the current
 revision with the reset timed. `bgt_tx_history`, `bgt_deskew` and `bgt_agc`
 ran in one `make pnr` with `PNR_JOBS=2`, and `bgt_apb_regs` and `bgt_timing`
-each in its own `make pnr` next to it. Slacks are in ns at 16 ns, cells and
-area count every cell of the routed layout except fill and decap cells, and
-the run time is the sum of the wall times of the unit's flow steps.
+each in its own `make pnr` next to it. The detailed routing of
+`bgt_apb_regs` was stopped by a signal from outside the flow after 113
+minutes, when it had already reached no violation, so the flow command of
+`make pnr` was run again in the unit's folder and went on from the global
+routing result. Its run time leaves the stopped attempt out, and its row
+was read by `syn/bgt_pnr_report.py` alone. Slacks are in ns at 16 ns, cells
+and area count every cell of the routed layout except fill and decap cells,
+and the run time is the sum of the wall times of the unit's flow steps.
 
 | Unit | Size | Cells | Area (um2) | Setup slow | Hold slow | Recovery slow | Removal slow | Setup fast | Hold fast | Recovery fast | Removal fast | Unrouted nets | Router DRC | Run time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -341,7 +345,7 @@ the run time is the sum of the wall times of the unit's flow steps.
 | `bgt_agc` | full | 2,010 | 23,025 | 2.201 | 0.477 | 10.054 | 0.768 | 3.165 | 0.195 | 11.005 | 0.479 | 0 | 0 | 49 min | pass |
 | `bgt_tx_history` | full | 2,124 | 43,491 | 2.397 | 0.455 | 8.461 | 0.928 | 3.098 | 0.187 | 10.379 | 0.534 | 0 | 0 | 22 min | pass |
 | `bgt_timing` | full | 10,593 | 114,037 | 2.376 | 0.466 | 9.085 | 1.003 | 3.173 | 0.206 | 10.642 | 0.556 | 0 | 0 | 113 min | pass |
-| `bgt_apb_regs` | full | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished (detailed routing) |
+| `bgt_apb_regs` | full | 13,152 | 231,987 | 2.158 | 0.459 | 7.113 | 1.503 | 3.031 | 0.185 | 9.852 | 0.768 | 0 | 0 | 145 min | pass |
 | `bgt_echo_canceller` | `TAPS 20` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_next_canceller` | `TAPS 8` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_ffe` | `TAPS 3 CURSOR 1` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
@@ -434,7 +438,7 @@ routing on its combinational read path.
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
 | `make synth` has not been run since its timing checks the reset release, so the whole design has no recovery or removal figure, and the run time of the added pre-placement repair on 2.1 million cells is not known | it is to be run on the final revision. The unit layouts give the synchronized reset a quarter of the cycle for the net across the block, as every other unit input, and the reset tree of the whole block must fit in it |
-| `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc`, `bgt_tx_history` and `bgt_timing` pass with the reset timed. `bgt_apb_regs` passed with the reset untimed, and its run with it timed has not finished. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
+| `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc`, `bgt_tx_history`, `bgt_timing` and `bgt_apb_regs` pass with the reset release timed. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
 | `bgt_ffe` at 3 taps misses setup by 0.08 ns after global routing in two runs, from the slicer error input (`dfe_ffe_error[19]`) to the tap bank (`u_tap_bank.bank_lms_stored[54]`) | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block. The gain-trim update, which failed in `make synth`, is not among the failing paths. A register on the error inside the FFE would add a cycle to the stated LMS error delay, so it has not been made. Rewrites of the tap product (radix-4 Booth digits, radix-8 digit tables, regressor multiples registered a cycle ahead) and of the update's final adders (carry-select halves) were each synthesized with the unit's flow and left less slack before placement than the present form, and in the present netlist ABC has rebuilt the update's prefix adder on this path into a carry chain along most of the coefficient width. The margin has therefore not been found in the RTL |
 | `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
