@@ -600,8 +600,8 @@ Every module has ``clk`` and the synchronized reset ``rst_n`` (asynchronous
 assertion, synchronous release). Tap counts are parameters with the package
 values as defaults. The cycles below are those of the symbol pair ``2n``,
 ``2n+1``. Every unit output is a register, except that ``bgt_seq`` forms its
-adaptation control, reinitialization pulses, timing and gain-loop modes,
-hold-off flags and maxwait, retrain and overload events in the cycle in which
+adaptation control, reinitialization pulses, windup clear, timing and
+gain-loop modes, hold-off flags and maxwait, retrain and overload events in the cycle in which
 they act.
 
 .. list-table:: Unit boundaries
@@ -644,13 +644,15 @@ they act.
      - held phase and role, symbol set, ``e``, ``r``, ``a`` of every pair
        (cycle ``n + 9``), ``x[2n]`` to ``x[2n+2]`` of every pair from the FFE
        (cycle ``n + 9``), raw ADC samples (cycle ``n``), sequencer
-       configuration, schedule table, retrain command
+       configuration, FREQ_LIMIT, ``I``, schedule table, retrain command
      - adaptation control of every pair, reinitialization pulses, timing
-       mode, gain-loop mode, Loc_rcvr_status, averages, status, events
+       mode, windup clear, gain-loop mode, Loc_rcvr_status, averages,
+       status, events
    * - ``bgt_timing``
      - ``r`` and ``a`` of every pair (cycle ``n + 9``), used ``d[1]``,
        ``c[P-1]`` and ``c[P+1]`` of every pair, symbol set, timing mode,
-       reinitialization, timing configuration, AFE phase and its load
+       reinitialization, windup clear, timing configuration, AFE phase and
+       its load
      - phase command, ``PHI``, ``I``, slip, limit and clamp events
    * - ``bgt_agc``
      - raw ADC samples (cycle ``n``), gain-loop mode, reinitialization, gain
@@ -713,7 +715,7 @@ applies in cycle ``c`` is the copy held in ``c``. A write to the table
 entry of the running step takes effect when a step next starts. The schedule
 starts at the first step of the new role and phase at the end of every cycle in
 which the phase differs from the phase of the previous cycle, and also after a
-maxwait expiry or a retrain command (below). At the end of the first IDLE cycle
+maxwait expiry, a windup restart or a retrain command (below). At the end of the first IDLE cycle
 the copy takes the idle step, in which no unit adapts, the timing loop holds,
 the gain loop is off and the status is not held. The first cycle of a new phase
 therefore still runs the step of the previous phase. The step timer counts the
@@ -766,8 +768,8 @@ At the end of cycle ``c`` a restart (below) wins over the update. The new value
 is a weighted mean of the old value and a square below ``2**31``,
 so no average leaves 31 bits or falls below zero. An average does not change in
 a cycle in which the pair's overload hold-off is active, nor in IDLE. The averages
-restart at the end of the first cycle of SILENT or TRAINING, at a maxwait expiry
-and at a retrain command: ``A_mse`` takes its maximum (``2**31 - 1``) and
+restart at the end of the first cycle of SILENT or TRAINING, at a maxwait expiry,
+at a windup restart and at a retrain command: ``A_mse`` takes its maximum (``2**31 - 1``) and
 ``A_sig`` and ``A_res`` take 0, so an average must settle before it can qualify
 the status. Entering DATA keeps the averages, so a link that qualified in
 TRAINING does not fail while they settle again.
@@ -861,8 +863,8 @@ every cycle and no pair counts as failing.
   status. Each pair has its own failing run counter, which runs whether or not
   the pair is in STATUS_PAIRS.
 * It is forced NOT_OK in reset, in IDLE, at the restart of the follower's
-  TRAINING schedule on entry to TRAINING, at a maxwait expiry and by a retrain
-  command. The
+  TRAINING schedule on entry to TRAINING, at a maxwait expiry, at a windup
+  restart and by a retrain command. The
   follower's status therefore qualifies again only after its echo and NEXT
   acquisition, and the start-up time is measured at that second OK.
 
@@ -934,6 +936,35 @@ gain trim, 0 for every other coefficient, the AFE register's PHASE (with a zero
 fraction and a zero integrator) for the timing loop and its GAIN for the gain
 code.
 
+Windup restart
+~~~~~~~~~~~~~~
+
+In SILENT the follower acquires timing while its FFE adapts on decisions that
+do not yet follow the partner. A pair that starts from a closed eye can then
+drag ``I`` to its limit, where the decisions of no pair follow the partner and
+no other rule brings ``I`` back. The frequency is wound up in cycle ``c`` when
+``|I| > 224 * L``, that is, within an eighth of its limit, with ``I`` as held
+in ``c`` and ``L`` the FREQ_LIMIT of cycle ``c``. The windup rule has one run
+counter and fires when the frequency has been wound up in each of the last
+WINDUP_HOLD (4,096) cycles. It acts for the follower in SILENT only and not
+while ADAPT_CTRL.SOFTWARE is set, and its counter restarts in every other
+cycle and at every restart of the schedule.
+
+At the end of the cycle in which the rule fires, the schedule of SILENT
+restarts at its first step, the averages restart and the status is forced
+NOT_OK, as at a maxwait expiry, and the FFE, DFE and gain trim of every pair
+are reinitialized (each unless frozen). The timing loop sets ``I`` to 0 and
+clears both detector registers (see `Timing recovery`_). ``PHI``, the phase
+command, the gain code, the echo and NEXT coefficients and the minwait and
+maxwait timers are kept, so the new acquisition starts where the old one
+left the phase. No counter counts the restart, but CNT_FREQ_CLAMP shows the
+clamps before it and STATUS.STEP the return to the first step.
+
+Note that FREQ_LIMIT must keep the partner's offset below seven eighths of the
+limit. A follower locked to a larger offset in SILENT otherwise restarts every
+WINDUP_HOLD cycles. The reset value of FREQ_LIMIT puts 150 ppm at 0.61 of the
+limit.
+
 Timing recovery
 ---------------
 
@@ -1004,8 +1035,8 @@ held in cycle ``c + 1``, and registered at the end of that cycle. The ACQUIRE
 and TRACK updates at the end of cycle ``c + 2`` use it, so in the equations
 above the update at the end of cycle ``c`` uses ``D[c - 2]`` together with the
 mode, ``KP``, ``KI`` and ``L`` of cycle ``c``. Both registers load in every cycle,
-whatever the mode, and are cleared by reset and by a reinitialization of the
-loop. A cleared sum register gives ``D = 0`` in the next cycle, not
+whatever the mode, and are cleared by reset, by a reinitialization of the
+loop and by a windup restart (see `Windup restart`_). A cleared sum register gives ``D = 0`` in the next cycle, not
 ``-TARGET``, so after a reinitialization in cycle ``c`` the updates at the end
 of cycles ``c + 1`` and ``c + 2`` both use ``D = 0``, whatever TARGET is. After
 reset the same holds for the first two cycles. The detector adds two cycles to
@@ -1013,7 +1044,8 @@ the loop latency, and the double-precision model has the same delay.
 
 ``KP`` and ``KI`` are the acquire or the track gains of TIMING_GAIN. A clamp of
 ``I`` counts in CNT_FREQ_CLAMP, also when a reinitialization of the loop
-replaces that update. The leader always holds. With no pair in
+or a windup restart replaces that update. A windup restart sets ``I`` to 0 in
+place of its update and leaves the update of ``PHI`` as it is. The leader always holds. With no pair in
 TIMING_PAIRS, or SCALE 0, ``D`` is ``-TARGET``.
 
 The phase command ``cmd`` moves toward the integer part of ``PHI`` by at most one
