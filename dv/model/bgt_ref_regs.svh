@@ -94,9 +94,9 @@ localparam int unsigned STEP_SHIFT_RESET[SCHED_STEPS] = '{
     'h00A5_214A,
     'h0000_0000,
     'h0000_00E7,
-    'h0000_014A,
-    'h0000_014A,
-    'h0084_154A,
+    'h0000_0108,
+    'h0000_0108,
+    'h0084_1508,
     'h0094_9D29,
     'h00A5_214A,
     'h00A5_214A
