@@ -1257,7 +1257,9 @@ whole start. The FFE is held in step 12 so that the DFE's first tap can open
 such an eye first, but this does not free every such pair, and a summed FFE
 start (tap ``P-1`` at 1.25) left the same pairs in that state in the start-up
 study of the test plan. The polarity rule of `Loc_rcvr_status`_ keeps a
-negated pair from qualifying and starts its equalizer again.
+negated pair from qualifying and starts its equalizer again, and the windup
+restart starts the follower's acquisition again when such a start drags its
+frequency to the limit.
 
 In step 12 the echo and NEXT cancellers keep adapting from the residual while
 the gain trim and DFE acquire, so that they follow the change of the FFE
