@@ -947,14 +947,16 @@ no other rule brings ``I`` back. The frequency is wound up in cycle ``c`` when
 in ``c`` and ``L`` the FREQ_LIMIT of cycle ``c``. The windup rule has one run
 counter and fires when the frequency has been wound up in each of the last
 WINDUP_HOLD (4,096) cycles. It acts for the follower in SILENT only and not
-while ADAPT_CTRL.SOFTWARE is set, and its counter restarts in every other
-cycle and at every restart of the schedule.
+while ADAPT_CTRL.SOFTWARE is set. Its counter restarts in every cycle in which
+the rule does not act and at every restart of the schedule, its own included.
 
 At the end of the cycle in which the rule fires, the schedule of SILENT
 restarts at its first step, the averages restart and the status is forced
 NOT_OK, as at a maxwait expiry, and the FFE, DFE and gain trim of every pair
-are reinitialized (each unless frozen). The timing loop sets ``I`` to 0 and
-clears both detector registers (see `Timing recovery`_). ``PHI``, the phase
+are reinitialized (each unless frozen). The timing loop sets ``I`` to 0 in any
+timing mode and clears both detector registers (see `Timing recovery`_). Where
+a maxwait expiry or a retrain command comes in the same cycle, both take
+effect, so the equalizer is reinitialized as well. ``PHI``, the phase
 command, the gain code, the echo and NEXT coefficients and the minwait and
 maxwait timers are kept, so the new acquisition starts where the old one
 left the phase. No counter counts the restart, but CNT_FREQ_CLAMP shows the
@@ -1045,7 +1047,7 @@ the loop latency, and the double-precision model has the same delay.
 ``KP`` and ``KI`` are the acquire or the track gains of TIMING_GAIN. A clamp of
 ``I`` counts in CNT_FREQ_CLAMP, also when a reinitialization of the loop
 or a windup restart replaces that update. A windup restart sets ``I`` to 0 in
-place of its update and leaves the update of ``PHI`` as it is. The leader always holds. With no pair in
+place of its update, in every mode, and leaves the update of ``PHI`` as it is. The leader always holds. With no pair in
 TIMING_PAIRS, or SCALE 0, ``D`` is ``-TARGET``.
 
 The phase command ``cmd`` moves toward the integer part of ``PHI`` by at most one
