@@ -230,6 +230,9 @@ package bgt_pkg;
 
   typedef logic [15:0] hold_time_t;
 
+  // Windup restart run length
+  localparam int WINDUP_HOLD = 4096;
+
   // Sequencer configuration
   typedef struct packed {
     logic                       software;
