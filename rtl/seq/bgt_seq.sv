@@ -3,36 +3,46 @@
 module bgt_seq
   import bgt_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  phase_e                                           phs_seq_phase,
-    input  role_e                                            phs_seq_role,
-    input  logic                                             top_seq_training,
-    input  slicer_error_t [  NUM_PAIRS-1:0][      LANES-1:0] pair_seq_error,
-    input  soft_symbol_t  [  NUM_PAIRS-1:0][      LANES-1:0] pair_seq_residual,
-    input  pam_code_t     [  NUM_PAIRS-1:0][      LANES-1:0] pair_seq_decision,
-    input  adc_sample_t   [  NUM_PAIRS-1:0][        LANES:0] pair_seq_regressor,
-    input  adc_sample_t   [  NUM_PAIRS-1:0][      LANES-1:0] adc_seq_sample,
-    input  seq_config_t                                      reg_seq_config,
-    input  sched_step_t   [SCHED_STEPS-1:0]                  reg_seq_sched,
-    input  logic                                             reg_seq_retrain,
-    output adapt_ctrl_t   [  NUM_PAIRS-1:0]                  seq_pair_adapt_ctrl,
-    output logic          [ADAPT_UNITS-1:0]                  seq_pair_reinit,
-    output logic          [  NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit,
-    output timing_mode_e                                     seq_tr_mode,
-    output logic                                             seq_tr_reinit,
-    output agc_mode_e                                        seq_agc_mode,
-    output logic                                             seq_agc_reinit,
-    output logic                                             seq_ctl_loc_rcvr_status,
-    output pair_average_t [  NUM_PAIRS-1:0]                  seq_reg_average,
-    output seq_status_t                                      seq_reg_status,
-    output logic                                             seq_reg_maxwait,
-    output logic                                             seq_reg_retrain,
-    output logic          [  NUM_PAIRS-1:0]                  seq_reg_overload
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  phase_e                                              phs_seq_phase,
+    input  role_e                                               phs_seq_role,
+    input  logic                                                top_seq_training,
+    input  slicer_error_t [     NUM_PAIRS-1:0][      LANES-1:0] pair_seq_error,
+    input  soft_symbol_t  [     NUM_PAIRS-1:0][      LANES-1:0] pair_seq_residual,
+    input  pam_code_t     [     NUM_PAIRS-1:0][      LANES-1:0] pair_seq_decision,
+    input  adc_sample_t   [     NUM_PAIRS-1:0][        LANES:0] pair_seq_regressor,
+    input  adc_sample_t   [     NUM_PAIRS-1:0][      LANES-1:0] adc_seq_sample,
+    input  logic signed   [ TIMING_FREQ_W-1:0]                  tr_seq_freq,
+    input  seq_config_t                                         reg_seq_config,
+    input  logic          [TIMING_LIMIT_W-1:0]                  reg_seq_freq_limit,
+    input  sched_step_t   [   SCHED_STEPS-1:0]                  reg_seq_sched,
+    input  logic                                                reg_seq_retrain,
+    output adapt_ctrl_t   [     NUM_PAIRS-1:0]                  seq_pair_adapt_ctrl,
+    output logic          [   ADAPT_UNITS-1:0]                  seq_pair_reinit,
+    output logic          [     NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit,
+    output timing_mode_e                                        seq_tr_mode,
+    output logic                                                seq_tr_reinit,
+    output logic                                                seq_tr_windup_clear,
+    output agc_mode_e                                           seq_agc_mode,
+    output logic                                                seq_agc_reinit,
+    output logic                                                seq_ctl_loc_rcvr_status,
+    output pair_average_t [     NUM_PAIRS-1:0]                  seq_reg_average,
+    output seq_status_t                                         seq_reg_status,
+    output logic                                                seq_reg_maxwait,
+    output logic                                                seq_reg_retrain,
+    output logic          [     NUM_PAIRS-1:0]                  seq_reg_overload
 );
 
   localparam logic [ADAPT_UNITS-1:0] EQUALIZER_UNITS = (ADAPT_UNITS'(1) << ADAPT_FFE)
       | (ADAPT_UNITS'(1) << ADAPT_DFE) | (ADAPT_UNITS'(1) << ADAPT_GAIN);
+
+  // The frequency is wound up above seven eighths of its clamp, 224 * L against 256 * L
+  localparam int WINDUP_SUM_W = TIMING_FREQ_W + 1;
+  localparam int WINDUP_HIGH_SHIFT = 8;
+  localparam int WINDUP_LOW_SHIFT = 5;
+
+  typedef logic signed [WINDUP_SUM_W-1:0] windup_sum_t;
 
   phase_e phase_previous;
   logic phase_change;
@@ -67,6 +77,16 @@ module bgt_seq
   logic timing_track_coast;
   logic [NUM_PAIRS-1:0] timing_counted;
   logic [NUM_PAIRS-1:0] average_enable;
+  windup_sum_t windup_limit_high;
+  windup_sum_t windup_limit_low;
+  windup_sum_t windup_high_excess;
+  windup_sum_t windup_low_excess;
+  logic windup_wound;
+  logic windup_active;
+  logic windup_restart;
+  logic windup_run_fire;
+  logic windup_fire;
+  logic [ADAPT_UNITS-1:0] windup_reinit;
 
   // Track the phase of the previous cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,22 +106,25 @@ module bgt_seq
   // RETRAIN reinitializes the units even in a warm IDLE entry, but only a cold IDLE entry resets the
   // timing loop and the gain code.
   assign cold_restart = idle_entry && !reg_seq_config.warm_restart;
-  assign schedule_restart = phase_change || sts_seq_expiry || reg_seq_retrain;
+  assign schedule_restart = phase_change || sts_seq_expiry || windup_fire || reg_seq_retrain;
   assign average_restart = (phase_change
       && ((phs_seq_phase == PHASE_SILENT) || (phs_seq_phase == PHASE_TRAINING)))
-      || sts_seq_expiry || reg_seq_retrain;
+      || sts_seq_expiry || windup_fire || reg_seq_retrain;
   assign unit_reinit = cold_restart || reg_seq_retrain
       || (sts_seq_expiry && (phs_seq_phase == PHASE_TRAINING));
   assign status_force = (phs_seq_phase == PHASE_IDLE) || follower_training_entry || sts_seq_expiry
-      || reg_seq_retrain;
+      || windup_fire || reg_seq_retrain;
 
   // Keep the follower's equalizer over a TRAINING restart
   // Its TRAINING steps gate the FFE, DFE and gain trim by MSE_GATE, and from their initial values no
   // pair would reach the gate. A cold restart happens in IDLE, so it is never kept.
   assign equalizer_kept = (phs_seq_phase == PHASE_TRAINING) && (phs_seq_role == ROLE_FOLLOWER);
 
-  assign seq_pair_reinit = {ADAPT_UNITS{unit_reinit}} & ~reg_seq_config.freeze
-      & ~({ADAPT_UNITS{equalizer_kept}} & EQUALIZER_UNITS);
+  // Restart the equalizer of every pair after a windup
+  assign windup_reinit = {ADAPT_UNITS{windup_fire}} & EQUALIZER_UNITS;
+
+  assign seq_pair_reinit = (({ADAPT_UNITS{unit_reinit}}
+      & ~({ADAPT_UNITS{equalizer_kept}} & EQUALIZER_UNITS)) | windup_reinit) & ~reg_seq_config.freeze;
 
   // Restart the equalizer of a negated pair alone
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_own_reinit
@@ -109,8 +132,41 @@ module bgt_seq
         & ~reg_seq_config.freeze;
   end
 
-  assign seq_tr_reinit  = cold_restart;
+  assign seq_tr_reinit = cold_restart;
   assign seq_agc_reinit = cold_restart;
+
+  // Test |I| against 224 * L
+  // I > 224 * L is the sign of 256 * L - 32 * L - I, and I < -224 * L that of 256 * L - 32 * L + I.
+  // Each test is one sum of three terms, so no magnitude or product is formed ahead of it. I and L
+  // are registers, so the test reads both as held in this cycle.
+  assign windup_limit_high = windup_sum_t'(reg_seq_freq_limit) <<< WINDUP_HIGH_SHIFT;
+  assign windup_limit_low = windup_sum_t'(reg_seq_freq_limit) <<< WINDUP_LOW_SHIFT;
+  assign windup_high_excess = windup_limit_high - windup_limit_low - windup_sum_t'(tr_seq_freq);
+  assign windup_low_excess = windup_limit_high - windup_limit_low + windup_sum_t'(tr_seq_freq);
+  assign windup_wound = windup_high_excess[WINDUP_SUM_W-1] || windup_low_excess[WINDUP_SUM_W-1];
+
+  // Count the wound-up run of the follower in SILENT
+  assign windup_active = (phs_seq_role == ROLE_FOLLOWER) && (phs_seq_phase == PHASE_SILENT)
+      && !reg_seq_config.software;
+  assign windup_restart = !windup_active || schedule_restart;
+
+  bgt_seq_run #(
+      .RUNS(1)
+  ) u_windup_run (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_run_condition(windup_wound),
+      .seq_run_restart  (windup_restart),
+      .seq_run_pause    (1'b0),
+      .reg_run_length   (hold_time_t'(WINDUP_HOLD)),
+      .run_seq_fire     (windup_run_fire)
+  );
+
+  // Fire only where the rule acts
+  // The count held in the first cycle outside the rule may still be full, so the fire is gated
+  // as well as the counter restarted.
+  assign windup_fire = windup_run_fire && windup_active;
+  assign seq_tr_windup_clear = windup_fire;
 
   // Step through the schedule
   bgt_seq_schedule u_schedule (

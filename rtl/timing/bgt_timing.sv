@@ -13,6 +13,7 @@ module bgt_timing
     input  logic                                           top_tr_training,
     input  timing_mode_e                                   seq_tr_mode,
     input  logic                                           seq_tr_reinit,
+    input  logic                                           seq_tr_windup_clear,
     input  timing_config_t                                 reg_tr_config,
     input  afe_phase_t                                     reg_tr_phase_init,
     input  logic                                           reg_tr_phase_load,
@@ -73,6 +74,7 @@ module bgt_timing
   detector_t detector_loop_error;
   detector_t detector_loop_error_s2;
   logic detector_load;
+  logic detector_clear;
   logic [TIMING_SCALE_W-1:0] set_scale;
   logic signed [TIMING_TARGET_W-1:0] set_target;
 
@@ -248,7 +250,8 @@ module bgt_timing
   end
 
   // Load both detector registers in every cycle, whatever the mode
-  assign detector_load = 1'b1;
+  assign detector_load  = 1'b1;
+  assign detector_clear = seq_tr_reinit || seq_tr_windup_clear;
 
   // Register 8 * Z - Q
   // The valid flag is cleared with the sum, so a cleared sum gives D = 0 and not -TARGET.
@@ -256,7 +259,7 @@ module bgt_timing
     if (!rst_n) begin
       detector_scale_sum_s1   <= '0;
       detector_scale_valid_s1 <= 1'b0;
-    end else if (seq_tr_reinit) begin
+    end else if (detector_clear) begin
       detector_scale_sum_s1   <= '0;
       detector_scale_valid_s1 <= 1'b0;
     end else if (detector_load) begin
@@ -281,7 +284,7 @@ module bgt_timing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       detector_loop_error_s2 <= '0;
-    end else if (seq_tr_reinit) begin
+    end else if (detector_clear) begin
       detector_loop_error_s2 <= '0;
     end else if (detector_load) begin
       detector_loop_error_s2 <= detector_loop_error;
@@ -359,10 +362,12 @@ module bgt_timing
     end
   end
 
+  // Clear the frequency on a reinitialization or a windup, else run the loop
+  // A windup clears I in every mode, and the phase takes its update as usual.
   always_comb begin
     loop_freq_next   = loop_freq_clamped;
     loop_freq_enable = 1'b1;
-    if (seq_tr_reinit) begin
+    if (seq_tr_reinit || seq_tr_windup_clear) begin
       loop_freq_next = '0;
     end else if (!loop_active) begin
       loop_freq_enable = 1'b0;

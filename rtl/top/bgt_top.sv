@@ -55,6 +55,7 @@ module bgt_top
   logic [NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit;
   timing_mode_e seq_tr_mode;
   logic seq_tr_reinit;
+  logic seq_tr_windup_clear;
   agc_mode_e seq_agc_mode;
   logic seq_agc_reinit;
   logic seq_ctl_loc_rcvr_status;
@@ -183,7 +184,9 @@ module bgt_top
       .pair_seq_decision      (pair_seq_decision),
       .pair_seq_regressor     (pair_seq_regressor),
       .adc_seq_sample         (adc_dsp_sample),
+      .tr_seq_freq            (tr_reg_freq),
       .reg_seq_config         (reg_seq_config),
+      .reg_seq_freq_limit     (reg_tr_config.freq_limit),
       .reg_seq_sched          (reg_seq_sched),
       .reg_seq_retrain        (reg_seq_retrain),
       .seq_pair_adapt_ctrl    (seq_pair_adapt_ctrl),
@@ -191,6 +194,7 @@ module bgt_top
       .seq_pair_own_reinit    (seq_pair_own_reinit),
       .seq_tr_mode            (seq_tr_mode),
       .seq_tr_reinit          (seq_tr_reinit),
+      .seq_tr_windup_clear    (seq_tr_windup_clear),
       .seq_agc_mode           (seq_agc_mode),
       .seq_agc_reinit         (seq_agc_reinit),
       .seq_ctl_loc_rcvr_status(seq_ctl_loc_rcvr_status),
@@ -215,6 +219,7 @@ module bgt_top
       .top_tr_training       (top_dfe_training),
       .seq_tr_mode           (seq_tr_mode),
       .seq_tr_reinit         (seq_tr_reinit),
+      .seq_tr_windup_clear   (seq_tr_windup_clear),
       .reg_tr_config         (reg_tr_config),
       .reg_tr_phase_init     (reg_top_port_config.afe_phase),
       .reg_tr_phase_load     (reg_tr_phase_load),
