@@ -13,13 +13,16 @@ module bgt_seq_checker
     input pam_code_t [NUM_PAIRS-1:0][LANES-1:0] pair_seq_decision,
     input adc_sample_t [NUM_PAIRS-1:0][LANES:0] pair_seq_regressor,
     input adc_sample_t [NUM_PAIRS-1:0][LANES-1:0] adc_seq_sample,
+    input logic signed [TIMING_FREQ_W-1:0] tr_seq_freq,
     input seq_config_t reg_seq_config,
+    input logic [TIMING_LIMIT_W-1:0] reg_seq_freq_limit,
     input logic reg_seq_retrain,
     input adapt_ctrl_t [NUM_PAIRS-1:0] seq_pair_adapt_ctrl,
     input logic [ADAPT_UNITS-1:0] seq_pair_reinit,
     input logic [NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit,
     input timing_mode_e seq_tr_mode,
     input logic seq_tr_reinit,
+    input logic seq_tr_windup_clear,
     input agc_mode_e seq_agc_mode,
     input logic seq_agc_reinit,
     input logic seq_ctl_loc_rcvr_status,
@@ -47,7 +50,8 @@ module bgt_seq_checker
     input logic all_far_end,
     input hold_time_t [NUM_PAIRS-1:0] active_run,
     input logic [NUM_PAIRS-1:0] negated,
-    input hold_time_t [NUM_PAIRS-1:0] negated_run
+    input hold_time_t [NUM_PAIRS-1:0] negated_run,
+    input hold_time_t windup_run
 );
 
   localparam int TIMER_W = STEP_DURATION_W + TIMER_TICK_SHIFT;
@@ -66,6 +70,7 @@ module bgt_seq_checker
   localparam adc_sample_t RAIL_LOW = adc_sample_t'(1 << (ADC_W - 1));
   localparam adc_sample_t RAIL_HIGH = ~RAIL_LOW;
   localparam longint POLARITY_BOUND = longint'(CODE_MAX) * (longint'(1) << ADC_W) << POLARITY_FRAC;
+  localparam longint WINDUP_SCALE = 224;
 
   typedef int unsigned count_t;
 
@@ -124,6 +129,13 @@ module bgt_seq_checker
   logic timing_holdoff;
   logic timing_failing;
   timing_mode_e timing_expected;
+  longint freq_magnitude;
+  logic wound_expected;
+  logic windup_acts;
+  logic windup_expected;
+  logic windup_restart_expected;
+  sched_index_t start_expected;
+  count_t windup_count;
 
   initial edge_seen = 1'b0;
 
@@ -249,19 +261,21 @@ module bgt_seq_checker
   assign phase_change = (phs_seq_phase != phase_previous);
   assign idle_entry = phase_change && (phs_seq_phase == PHASE_IDLE);
   assign force_expected = (phs_seq_phase == PHASE_IDLE) || reg_seq_retrain || expiry_expected
+      || windup_expected
       || (phase_change && (phs_seq_phase == PHASE_TRAINING) && (phs_seq_role == ROLE_FOLLOWER));
   assign hold_expected = !reg_seq_config.software && step_ctrl.status_hold;
-  assign restart_expected = phase_change || expiry_expected || reg_seq_retrain;
+  assign restart_expected = phase_change || expiry_expected || windup_expected || reg_seq_retrain;
   assign run_restart_expected = force_expected || restart_expected;
   assign average_restart_expected = (phase_change
       && ((phs_seq_phase == PHASE_SILENT) || (phs_seq_phase == PHASE_TRAINING)))
-      || expiry_expected || reg_seq_retrain;
+      || expiry_expected || windup_expected || reg_seq_retrain;
 
   // Reinitialize the timing loop and gain code only at a cold IDLE entry
   assign cold_expected = idle_entry && !reg_seq_config.warm_restart;
-  assign reinit_expected = (cold_expected || reg_seq_retrain
+  assign reinit_expected = ((cold_expected || reg_seq_retrain
       || (expiry_expected && (phs_seq_phase == PHASE_TRAINING))) ?
-      ~reg_seq_config.freeze & ~(follower_training ? EQUALIZER_UNITS : '0) : '0;
+      ~reg_seq_config.freeze & ~(follower_training ? EQUALIZER_UNITS : '0) : '0)
+      | (windup_expected ? EQUALIZER_UNITS & ~reg_seq_config.freeze : '0);
   assign follower_training = (phs_seq_phase == PHASE_TRAINING) && (phs_seq_role == ROLE_FOLLOWER);
 
   // Qualify the pairs from the averages
@@ -350,6 +364,25 @@ module bgt_seq_checker
       end else if (maxwait_count < count_t'(TIMER_MAX)) begin
         maxwait_count <= maxwait_count + 1;
       end
+    end
+  end
+
+  // Count the follower's wound-up run in SILENT
+  assign freq_magnitude = (tr_seq_freq < 0) ? -longint'(tr_seq_freq) : longint'(tr_seq_freq);
+  assign wound_expected = freq_magnitude > WINDUP_SCALE * longint'(reg_seq_freq_limit);
+  assign windup_acts = (phs_seq_role == ROLE_FOLLOWER) && (phs_seq_phase == PHASE_SILENT)
+      && !reg_seq_config.software;
+  assign windup_expected = windup_acts && run_fires(
+      wound_expected, 1'b0, windup_count, hold_time_t'(WINDUP_HOLD)
+  );
+  assign windup_restart_expected = !windup_acts || restart_expected;
+  assign start_expected = reg_seq_config.start[phs_seq_role][phs_seq_phase];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      windup_count <= 0;
+    end else begin
+      windup_count <= run_next(windup_restart_expected, 1'b0, wound_expected, windup_count);
     end
   end
 
@@ -700,6 +733,48 @@ module bgt_seq_checker
   assert property (count_t'(maxwait_timer) == ((maxwait_count < count_t'(TIMER_MAX)) ? maxwait_count
       : count_t'(TIMER_MAX)));
 
+  // Follow the windup rule exactly
+  a_windup_rule :
+  assert property (seq_tr_windup_clear == windup_expected);
+
+  a_windup_run :
+  assert property (count_t'(windup_run) == ((windup_count < count_t'(RUN_MAX)) ? windup_count :
+      count_t'(RUN_MAX)));
+
+  // Clear the frequency for the follower in SILENT only, and never in software mode
+  a_windup_follower_silent :
+  assert property (seq_tr_windup_clear |-> phs_seq_role == ROLE_FOLLOWER
+      && phs_seq_phase == PHASE_SILENT && !reg_seq_config.software);
+
+  // Fire only after WINDUP_HOLD wound-up cycles, and start the next run from 0
+  a_windup_not_early :
+  assert property (seq_tr_windup_clear |-> wound_expected
+      && windup_count + 1 >= count_t'(WINDUP_HOLD));
+
+  a_windup_run_restart :
+  assert property (seq_tr_windup_clear |=> windup_run == '0);
+
+  a_windup_outside_restart :
+  assert property (!windup_acts |=> windup_run == '0);
+
+  // Restart the schedule of SILENT at its first step and force the status
+  a_windup_first_step :
+  assert property (seq_tr_windup_clear |=> seq_reg_status.step == $past(start_expected));
+
+  a_windup_not_ok :
+  assert property (seq_tr_windup_clear |=> !seq_ctl_loc_rcvr_status);
+
+  // Reinitialize the unfrozen FFE, DFE and gain trim, and keep the timing loop and gain code
+  a_windup_reinit :
+  assert property (seq_tr_windup_clear |-> (seq_pair_reinit & EQUALIZER_UNITS) == (EQUALIZER_UNITS
+      & ~reg_seq_config.freeze));
+
+  a_windup_keeps_cancellers :
+  assert property (seq_tr_windup_clear |-> (seq_pair_reinit & CANCEL_UNITS) == '0);
+
+  a_windup_keeps_loops :
+  assert property (seq_tr_windup_clear |-> !seq_tr_reinit && !seq_agc_reinit);
+
 endmodule
 
 bind bgt_seq bgt_seq_checker u_seq_checker (
@@ -713,13 +788,16 @@ bind bgt_seq bgt_seq_checker u_seq_checker (
     .pair_seq_decision      (pair_seq_decision),
     .pair_seq_regressor     (pair_seq_regressor),
     .adc_seq_sample         (adc_seq_sample),
+    .tr_seq_freq            (tr_seq_freq),
     .reg_seq_config         (reg_seq_config),
+    .reg_seq_freq_limit     (reg_seq_freq_limit),
     .reg_seq_retrain        (reg_seq_retrain),
     .seq_pair_adapt_ctrl    (seq_pair_adapt_ctrl),
     .seq_pair_reinit        (seq_pair_reinit),
     .seq_pair_own_reinit    (seq_pair_own_reinit),
     .seq_tr_mode            (seq_tr_mode),
     .seq_tr_reinit          (seq_tr_reinit),
+    .seq_tr_windup_clear    (seq_tr_windup_clear),
     .seq_agc_mode           (seq_agc_mode),
     .seq_agc_reinit         (seq_agc_reinit),
     .seq_ctl_loc_rcvr_status(seq_ctl_loc_rcvr_status),
@@ -747,5 +825,6 @@ bind bgt_seq bgt_seq_checker u_seq_checker (
     .all_far_end            (u_status.all_far_end),
     .active_run             (u_overload.u_active_run.run_count),
     .negated                (sts_seq_negated),
-    .negated_run            (u_status.u_negated_run.run_count)
+    .negated_run            (u_status.u_negated_run.run_count),
+    .windup_run             (u_windup_run.run_count)
 );

@@ -13,6 +13,7 @@ module bgt_timing_checker
     input logic                                           top_tr_training,
     input timing_mode_e                                   seq_tr_mode,
     input logic                                           seq_tr_reinit,
+    input logic                                           seq_tr_windup_clear,
     input timing_config_t                                 reg_tr_config,
     input afe_phase_t                                     reg_tr_phase_init,
     input logic                                           reg_tr_phase_load,
@@ -58,6 +59,8 @@ module bgt_timing_checker
   int loop_kp;
   int loop_ki;
   longint freq_expected;
+  longint freq_run_expected;
+  longint freq_still_expected;
   logic freq_clamp_expected;
   logic [TIMING_PHASE_W-1:0] phase_expected;
   logic [TIMING_PHASE_W-1:0] phase_coast_expected;
@@ -116,13 +119,13 @@ module bgt_timing_checker
     end
   end
 
-  // Hold the sum and D one cycle each, cleared with the loop
+  // Hold the sum and D one cycle each, cleared with the loop and by a windup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       difference_held <= 0;
       difference_valid <= 1'b0;
       detector_held <= 0;
-    end else if (seq_tr_reinit) begin
+    end else if (seq_tr_reinit || seq_tr_windup_clear) begin
       difference_held <= 0;
       difference_valid <= 1'b0;
       detector_held <= 0;
@@ -162,6 +165,10 @@ module bgt_timing_checker
     phase_expected = phase_coast_expected +
         TIMING_PHASE_W'(round_even(detector_held * 256, loop_kp));
   end
+
+  // Take I to 0 on a windup, in place of its update or hold
+  assign freq_run_expected   = seq_tr_windup_clear ? 0 : freq_expected;
+  assign freq_still_expected = seq_tr_windup_clear ? 0 : longint'(tr_reg_freq);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,6 +261,15 @@ module bgt_timing_checker
   a_detector_reinit_next :
   assert property (seq_tr_reinit ##1 !seq_tr_reinit |=> detector_loop_error_s2 == '0);
 
+  // Clear both detector registers on a windup, so the two updates after it use D = 0 as well
+  a_detector_windup :
+  assert property (seq_tr_windup_clear |=> detector_scale_sum_s1 == '0
+      && detector_loop_error_s2 == '0);
+
+  a_detector_windup_next :
+  assert property (seq_tr_windup_clear ##1 !seq_tr_reinit && !seq_tr_windup_clear |=>
+      detector_loop_error_s2 == '0);
+
   // Keep the frequency inside its clamp
   a_freq_range :
   assert property (longint'(tr_reg_freq) <= FREQ_MAX && longint'(tr_reg_freq) >= -FREQ_MAX);
@@ -327,29 +343,29 @@ module bgt_timing_checker
   assert property (!seq_tr_reinit && reg_tr_phase_load &&
                    (seq_tr_mode == TIMING_ACQUIRE || seq_tr_mode == TIMING_TRACK) |=>
                    longint'(tr_reg_freq) == $past(
-      freq_expected
+      freq_run_expected
   ));
 
   a_load_still :
   assert property (!seq_tr_reinit && reg_tr_phase_load &&
                    (seq_tr_mode == TIMING_HOLD || seq_tr_mode == TIMING_COAST) |=>
-                   $stable(
-      tr_reg_freq
+                   longint'(tr_reg_freq) == $past(
+      freq_still_expected
   ));
 
   a_hold :
   assert property (!seq_tr_reinit && !reg_tr_phase_load && seq_tr_mode == TIMING_HOLD |=> $stable(
       tr_reg_phase
-  ) && $stable(
-      tr_reg_freq
+  ) && longint'(tr_reg_freq) == $past(
+      freq_still_expected
   ));
 
   a_coast :
   assert property (!seq_tr_reinit && !reg_tr_phase_load && seq_tr_mode == TIMING_COAST |=>
                    tr_reg_phase == $past(
       phase_coast_expected
-  ) && $stable(
-      tr_reg_freq
+  ) && longint'(tr_reg_freq) == $past(
+      freq_still_expected
   ));
 
   a_track :
@@ -358,8 +374,12 @@ module bgt_timing_checker
                    tr_reg_phase == $past(
       phase_expected
   ) && longint'(tr_reg_freq) == $past(
-      freq_expected
+      freq_run_expected
   ));
+
+  // Clear I on a windup in every mode
+  a_windup_freq :
+  assert property (seq_tr_windup_clear |=> tr_reg_freq == '0);
 
   // Count a clamp only from a running loop
   // The cycle before reset release still counts nothing, because the flag is held in reset
@@ -382,6 +402,7 @@ bind bgt_timing bgt_timing_checker u_timing_checker (
     .top_tr_training       (top_tr_training),
     .seq_tr_mode           (seq_tr_mode),
     .seq_tr_reinit         (seq_tr_reinit),
+    .seq_tr_windup_clear   (seq_tr_windup_clear),
     .reg_tr_config         (reg_tr_config),
     .reg_tr_phase_init     (reg_tr_phase_init),
     .reg_tr_phase_load     (reg_tr_phase_load),
