@@ -560,3 +560,36 @@ known failure here, and it covers no case.
      - low
      - POLARITY is in the list, so a write completes with PSLVERR.
      - ``reg_map``.
+   * - 54
+     - A follower near full scale at 0 m winds ``I`` to FREQ_LIMIT in SILENT
+       step 1, while its FFE adapts on decisions that do not yet follow the
+       partner, and keeps it there through step 2. Its pairs stay between 6
+       and 11 dB, so some are not failing and TRACK does not coast, and no
+       rule brings ``I`` back, so no first OK comes.
+     - high
+     - The windup restart. When ``|I|`` has stayed above seven eighths of its
+       limit for WINDUP_HOLD cycles in the follower's SILENT, the SILENT
+       schedule restarts with ``I``, the detector registers and every pair's
+       FFE, DFE and gain trim at their initial values, and the phase kept.
+     - ``windup_restart`` and ``windup_full_scale``. The start-up study with
+       and without the rule over the followers at 0 and 50 m (test plan,
+       Start-up study).
+   * - 55
+     - From step 10 on, the leader's echo and NEXT cancellers adapt from a
+       residual that holds the partner's signal. At shift 8 their
+       misadjustment keeps every pair near 6 to 7 dB through step 12, so the
+       gain trim and DFE acquire on decisions that do not follow the partner,
+       and a pair that starts from a closed eye falls into the state of least
+       output power in step 13 (``closed_eye_leader_50m``,
+       ``closed_eye_leader_50m_afe2``).
+     - high
+     - Not taken. Shift 10 in steps 10 to 12 raises the leaders at 0 and
+       50 m that pass in the start-up study from 16 to 26 of 48, and it
+       passes both tests above, but it stalls ``startup_leader_50m``,
+       ``role_change`` and ``role_change_full_scale``, which pass at shift 8,
+       each with one pair near 6 dB or below 18 dB at the limit. Adapting the
+       gain trim in step 11 as well (27 of 48) leaves ``role_change``
+       stalled. A fix must not create a new failure, so the specification is
+       unchanged.
+     - The start-up study (test plan, Start-up study). The two tests above
+       stay listed known failures.
