@@ -1078,6 +1078,60 @@ again with the changed model.
 The full grid of 432 start-ups has not been run with one register set. The
 leader half has been run only at the points of the tables above.
 
+The leaders at 0 and 50 m were run again with the current model, the reset
+registers and two changes of the canceller shifts in the echo-training steps
+(``STUDY_ARGS="--roles leader --lengths 0,50 --phases 4 --batch 24 --jobs
+2"``, with ``--step`` giving the changed words). "Shift 10" adapts echo and
+NEXT at shift 10 in steps 10 to 12 (STEP_SHIFT 0x0000_014A, 0x0000_014A and
+0x0084_154A). "Shift 10, gain trim in step 11" also adapts the gain trim at
+shift 8 in step 11 for 16 units (STEP_CTRL[11] 0x0010_0173, STEP_SHIFT[11]
+0x0080_0108).
+
+.. list-table:: Leaders at 0 and 50 m, passing start-ups of 12 per row
+   :header-rows: 1
+
+   * - Length and level
+     - Reset schedule
+     - Shift 10
+     - Shift 10, gain trim in step 11
+   * - 0 m, nominal
+     - 7
+     - 8
+     - 9
+   * - 0 m, near full scale
+     - 6
+     - 11
+     - 10
+   * - 50 m, nominal
+     - 2
+     - 0
+     - 1
+   * - 50 m, near full scale
+     - 1
+     - 7
+     - 7
+   * - All
+     - 16 of 48
+     - 26 of 48
+     - 27 of 48
+
+Every failing leader has a pair near 6 dB or one that settles below the OK
+threshold. The same words were written into the block by ``+SIDE_REGS`` (at
+cycle 40, and at cycle 1,000 for ``role_change``, where the test itself
+accesses APB at cycle 40) in runs of the leader tests. With shift 10,
+``closed_eye_leader_50m`` and ``closed_eye_leader_50m_afe2`` pass, but
+``startup_leader_50m`` (pair 0 near 6.3 dB), ``role_change`` (pair 0 at
+15.8 dB at the limit) and ``role_change_full_scale`` (pair 3 near 6 dB) no
+longer reach DATA. With the gain trim in step 11 as well, every leader test
+run passes (``startup_leader_0m``, ``startup_leader_50m``,
+``full_scale_startup_leader``, ``startup_half_gain``, ``replug_retrain``,
+``startup_snr_0m``, ``role_change_full_scale`` and both closed-eye tests)
+except ``role_change``, whose pair 0 reaches 16.5 dB at the limit, and
+``closed_eye_restart_0m_leader`` fails with every schedule tried. A control
+run that wrote the reset words at cycle 1,000 passed ``role_change``,
+``role_change_full_scale`` and ``startup_leader_50m``. Neither change is in
+the design, because each makes a passing test fail.
+
 Inverted pairs
 ~~~~~~~~~~~~~~
 
