@@ -420,6 +420,7 @@ module bgt_model_smoke;
     polarity_status_cases();
     holdoff_pause_cases();
     negated_pair_cases();
+    windup_cases();
     event_count_cases();
     scoreboard_cases();
     $display("%0d passed, %0d failed", passed, failed);

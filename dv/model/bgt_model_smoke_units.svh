@@ -1598,3 +1598,128 @@ task automatic event_count_cases();
   expect_value("STICKY.RETRAIN read in cycle 18", 2, int'(read_at(
                retrain, phases, events, 18, ADDR_STICKY)));
 endtask
+
+// Follower in SILENT with D = 1000 from zero decisions in both symbol sets and FREQ_LIMIT 100, so that I is wound from
+// the 24000 held in cycle 7. Step 0 acquires for 256 cycles and step 1 acquires until the end.
+function automatic void windup_setup(bgt_ref_model model);
+  model.set_register(0, ADDR_STEP_CTRL, 'h0001_0200);
+  model.set_register(0, ADDR_STEP_CTRL + 8, 'h0000_2200);
+  model.set_register(0, ADDR_TIMING_TARGET, 'hFC18_FC18);
+  model.set_register(0, ADDR_TIMING_LIMIT, 100);
+endfunction
+
+// I clamped at 25600 under software ACQUIRE in IDLE, then the schedule in another phase or role
+task automatic windup_kept_case(string what, phase_e phase, bit role, bit software);
+  bgt_ref_model model = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  windup_setup(model);
+  model.set_register(0, ADDR_ADAPT_CTRL, 'h8000_0200);
+  if (!software) model.set_register(20, ADDR_ADAPT_CTRL, 0);
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(30, phase, role)};
+  events = '{};
+  expect_value({what, ", TIMING_FREQ in cycle 30"}, 25600, int'(read_at(
+               model, phases, events, 30, ADDR_TIMING_FREQ)));
+  expect_value({what, ", TIMING_FREQ in cycle 4400"}, 25600, int'(read_at(
+               model, phases, events, 4400, ADDR_TIMING_FREQ)));
+  expect_value({what, ", MSE[0] below its maximum in cycle 4400"}, 1, int'(read_at(
+               model, phases, events, 4400, ADDR_MSE) < 'h7FFF_FFFF));
+endtask
+
+// Windup restart of the follower's frequency in SILENT
+task automatic windup_cases();
+  bgt_ref_model model = new();
+  bgt_ref_model raised = new();
+  bgt_ref_model expiries = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+
+  $display("smoke: windup cases");
+  phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_SILENT)};
+  events = '{};
+
+  // Steps 0 and 1 from cycles 4 and 261, I wound from cycle 7 and clamped from cycle 8 on, so the
+  // rule fires in cycle 7 + 4095 = 4102
+  windup_setup(model);
+  model.set_register(0, ADDR_FREEZE, 1 << ADAPT_DFE);
+  load_every_unit(model);
+  expect_value("TIMING_FREQ in cycle 6", 16000, int'(read_at(
+               model, phases, events, 6, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_FREQ in cycle 7", 24000, int'(read_at(
+               model, phases, events, 7, ADDR_TIMING_FREQ)));
+  expect_value("STEP in cycle 261", 1, status_step(read_at(model, phases, events, 261, ADDR_STATUS)
+               ));
+  expect_value("TIMING_FREQ in cycle 4102", 25600, int'(read_at(
+               model, phases, events, 4102, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE in cycle 4102", 7257331, int'(read_at(
+               model, phases, events, 4102, ADDR_TIMING_PHASE)));
+  expect_value("MSE[0] below its maximum in cycle 4102", 1, int'(read_at(
+               model, phases, events, 4102, ADDR_MSE) < 'h7FFF_FFFF));
+  expect_value("STEP in cycle 4102", 1, status_step(
+               read_at(model, phases, events, 4102, ADDR_STATUS)));
+  expect_value("units loaded before the rule fires", 'h1F, loaded_units(model));
+
+  // I is 0 and PHI took its update; the two updates after it use the cleared D = 0
+  drive(model, phases, events, 4102);
+  expect_value("rule fired in cycle 4102", 1, int'(model.seq.windup_clear));
+  expect_value("FFE and gain trim reinitialized", (1 << ADAPT_FFE) | (1 << ADAPT_GAIN),
+               initial_units(model));
+  expect_value("echo, NEXT and frozen DFE kept",
+               (1 << ADAPT_ECHO) | (1 << ADAPT_NEXT) | (1 << ADAPT_DFE), loaded_units(model));
+  expect_value("TIMING_FREQ in cycle 4103", 0, int'(read_at(
+               model, phases, events, 4103, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE in cycle 4103", 7273431, int'(read_at(
+               model, phases, events, 4103, ADDR_TIMING_PHASE)));
+  expect_value("STEP in cycle 4103", 0, status_step(
+               read_at(model, phases, events, 4103, ADDR_STATUS)));
+  expect_value("MSE[0] restarted", 'h7FFF_FFFF, int'(read_at(model, phases, events, 4103, ADDR_MSE
+               )));
+  expect_value("CNT_FREQ_CLAMP in cycle 4104, the clamp of cycle 4102 included", 4096, int'(read_at(
+               model, phases, events, 4104, ADDR_CNT_FREQ_CLAMP)));
+  expect_value("TIMING_PHASE in cycle 4105", 7273431, int'(read_at(
+               model, phases, events, 4105, ADDR_TIMING_PHASE)));
+  expect_value("TIMING_FREQ in cycle 4105", 0, int'(read_at(
+               model, phases, events, 4105, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_FREQ in cycle 4106", 8000, int'(read_at(
+               model, phases, events, 4106, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_PHASE in cycle 4106", 7289431, int'(read_at(
+               model, phases, events, 4106, ADDR_TIMING_PHASE)));
+  expect_value("CNT_FREQ_CLAMP in cycle 4109, before the next clamp", 4096, int'(read_at(
+               model, phases, events, 4109, ADDR_CNT_FREQ_CLAMP)));
+  expect_value("STEP in cycle 4359", 0, status_step(
+               read_at(model, phases, events, 4359, ADDR_STATUS)));
+  expect_value("STEP in cycle 4360", 1, status_step(
+               read_at(model, phases, events, 4360, ADDR_STATUS)));
+  expect_value("CNT_MAXWAIT", 0, int'(read_at(model, phases, events, 4110, ADDR_CNT_MAXWAIT)));
+
+  // Wound again from cycle 4108, so the next restart comes at the end of cycle 8203
+  expect_value("TIMING_FREQ in cycle 8203", 25600, int'(read_at(
+               model, phases, events, 8203, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_FREQ in cycle 8204", 0, int'(read_at(
+               model, phases, events, 8204, ADDR_TIMING_FREQ)));
+
+  // FREQ_LIMIT 115 from cycle 3000 puts 25600 inside the margin of 25760 for that one cycle, and
+  // the update clamps I to 29440, so the run starts again in cycle 3001 and fires in 7096
+  windup_setup(raised);
+  raised.set_register(3000, ADDR_TIMING_LIMIT, 115);
+  expect_value("TIMING_FREQ at the raised limit in cycle 4103", 29440, int'(read_at(
+               raised, phases, events, 4103, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_FREQ in cycle 7096", 29440, int'(read_at(
+               raised, phases, events, 7096, ADDR_TIMING_FREQ)));
+  expect_value("TIMING_FREQ in cycle 7097", 0, int'(read_at(
+               raised, phases, events, 7097, ADDR_TIMING_FREQ)));
+
+  // MAXWAIT 8 expires every 2049 cycles from cycle 2052, and each expiry restarts the run
+  windup_setup(expiries);
+  expiries.set_register(0, ADDR_TIMERS, 'h0008_0004);
+  expect_value("TIMING_FREQ kept over maxwait restarts", 25600, int'(read_at(
+               expiries, phases, events, 8300, ADDR_TIMING_FREQ)));
+  expect_value("CNT_MAXWAIT in cycle 8300", 4, int'(read_at(
+               expiries, phases, events, 8300, ADDR_CNT_MAXWAIT)));
+
+  // No rule for the leader, in TRAINING or in software mode
+  windup_kept_case("leader in SILENT", PHASE_SILENT, 1, 0);
+  windup_kept_case("follower in TRAINING", PHASE_TRAINING, 0, 0);
+  windup_kept_case("follower in SILENT in software mode", PHASE_SILENT, 0, 1);
+endtask

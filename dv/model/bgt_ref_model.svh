@@ -361,9 +361,9 @@ class bgt_ref_model extends bgt_ref_datapath;
     end
 
     seq.step(regs, cycle, phase_held, phase_previous, role_held, training, error, level, rest,
-             samples, adc_in, retrain);
+             samples, adc_in, retrain, timing.freq);
     timing.step(regs, seq.timing_mode, training, detector_residual, detector_decision, first_tap,
-                precursor_tap, postcursor_tap, afe_load, seq.loop_reinit);
+                precursor_tap, postcursor_tap, afe_load, seq.loop_reinit, seq.windup_clear);
     agc.step(regs, cycle, seq.agc_mode, adc_in, afe_load, seq.loop_reinit);
 
     // Events of this cycle

@@ -10,6 +10,9 @@ class bgt_ref_seq;
   localparam int POLARITY_AVERAGE_SHIFT = 8;
   localparam int EQUALIZER_UNITS = (1 << int'(ADAPT_FFE)) | (1 << int'(ADAPT_DFE)) |
       (1 << int'(ADAPT_GAIN));
+  localparam int WINDUP_HOLD = 4096;
+  localparam longint WINDUP_MARGIN = 224;
+  localparam int FREQ_LIMIT_W = 23;
 
   // Schedule
   int          step_index;
@@ -26,6 +29,7 @@ class bgt_ref_seq;
   int          fail_run        [NUM_PAIRS];
   int          negated_run     [NUM_PAIRS];
   int          far_run;
+  int          windup_run;
 
   // Overload hold-off
   bit          rail            [NUM_PAIRS] [RAIL_RING];
@@ -53,6 +57,7 @@ class bgt_ref_seq;
   int          reinit_units;
   int          negated_units   [NUM_PAIRS];
   bit          loop_reinit;
+  bit          windup_clear;
 
   // Events of the current cycle
   bit          maxwait_event;
@@ -75,12 +80,14 @@ class bgt_ref_seq;
     maxwait_count = 0;
     good_run = 0;
     far_run = 0;
+    windup_run = 0;
     adapt_shifts = 0;
     adapt_residual = 0;
     timing_mode = int'(TIMING_HOLD);
     agc_mode = int'(AGC_OFF);
     reinit_units = 0;
     loop_reinit = 0;
+    windup_clear = 0;
     maxwait_event = 0;
     retrain_event = 0;
     coast_pending = 0;
@@ -137,7 +144,7 @@ class bgt_ref_seq;
   function void step(bgt_ref_regs regs, int cycle, int phase_now, int phase_before, int role,
                      bit training, int error[NUM_PAIRS][LANES], int decision[NUM_PAIRS][LANES],
                      int residual[NUM_PAIRS][LANES], int samples[NUM_PAIRS][LANES+1],
-                     int adc[NUM_PAIRS][LANES], bit retrain);
+                     int adc[NUM_PAIRS][LANES], bit retrain, longint freq);
     bit idle = phase_now == int'(PHASE_IDLE);
     bit changed = phase_now != phase_before;
     bit software = regs.flag(ADDR_ADAPT_CTRL, 31);
@@ -154,6 +161,9 @@ class bgt_ref_seq;
     int far_hold = regs.field(ADDR_HOLD_TIMES, 0, 16);
     int overload_hold = regs.field(ADDR_HOLD_TIMES, 16, 16);
     longint far_level = longint'(regs.word(ADDR_FAR_END_LEVEL));
+    longint freq_limit = longint'(regs.field(ADDR_TIMING_LIMIT, 0, FREQ_LIMIT_W));
+    bit windup_armed = role == int'(ROLE_FOLLOWER) && phase_now == int'(PHASE_SILENT) && !software;
+    bit wound = (freq < 0 ? -freq : freq) > WINDUP_MARGIN * freq_limit;
     longint mse_ok = longint'(regs.word(training ? ADDR_MSE_OK_TRAINING : ADDR_MSE_OK_PAM5));
     longint mse_fail = longint'(regs.word(training ? ADDR_MSE_FAIL_TRAINING : ADDR_MSE_FAIL_PAM5));
     longint signal_min = longint'(regs.word(training ? ADDR_SIGNAL_TRAINING : ADDR_SIGNAL_PAM5));
@@ -255,6 +265,9 @@ class bgt_ref_seq;
     end
     ok_fires = !good_paused && fires(good_run, good_all, ok_hold);
 
+    // Windup of the follower's frequency in SILENT, with I and FREQ_LIMIT as held in this cycle
+    windup_clear = windup_armed && fires(windup_run, wound, WINDUP_HOLD);
+
     // Negated pairs, evaluated outside IDLE and software mode, and not in a held step
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       bit negative = average_polarity[pair] < 0;
@@ -264,8 +277,8 @@ class bgt_ref_seq;
     end
 
     // Loc_rcvr_status
-    restart = changed || expiry || retrain;
-    forced = idle || retrain || expiry ||
+    restart = changed || expiry || retrain || windup_clear;
+    forced = idle || retrain || expiry || windup_clear ||
         (changed && phase_now == int'(PHASE_TRAINING) && role == int'(ROLE_FOLLOWER));
     next_status = status;
     if (forced) next_status = 0;
@@ -293,12 +306,16 @@ class bgt_ref_seq;
     retrain_event = status && !next_status && phase_now == int'(PHASE_DATA);
     status = next_status;
 
+    // Windup run; it restarts outside the follower's SILENT, in software mode and with the schedule
+    if (!windup_armed || restart) windup_run = 0;
+    else windup_run = advance(windup_run, wound);
+
     // Minwait timer
     if (idle || retrain) minwait_count = 0;
     else if (minwait_count < TIMER_LIMIT) minwait_count++;
 
     // Averages, then their restart values on entering SILENT or TRAINING
-    restart_averages = expiry || retrain ||
+    restart_averages = expiry || retrain || windup_clear ||
         (changed && (phase_now == int'(PHASE_SILENT) || phase_now == int'(PHASE_TRAINING)));
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       if (!idle && !holdoff[pair]) begin
@@ -358,6 +375,7 @@ class bgt_ref_seq;
     if (loop_reinit || retrain || (expiry && phase_now == int'(PHASE_TRAINING))) begin
       reinit_units = ((1 << ADAPT_UNITS) - 1) & ~freeze;
     end
+    if (windup_clear) reinit_units |= EQUALIZER_UNITS & ~freeze;
 
     // Keep the follower's equalizer over TRAINING restarts
     // Its TRAINING steps gate the FFE, DFE and gain trim by MSE_GATE, which no pair reaches from the

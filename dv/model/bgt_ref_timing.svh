@@ -66,7 +66,7 @@ class bgt_ref_timing;
   function void step(bgt_ref_regs regs, int mode, bit training, int residual[NUM_PAIRS][3],
                      int decision[NUM_PAIRS][3], int first_tap[NUM_PAIRS],
                      int precursor_tap[NUM_PAIRS], int postcursor_tap[NUM_PAIRS], bit load,
-                     bit reinit);
+                     bit reinit, bit windup_clear);
     int timing_pairs = regs.field(ADDR_AVERAGE, 20, NUM_PAIRS);
     longint sum = 0;
     longint scale = longint'(regs.field(ADDR_TIMING_SCALE, training ? 8 : 0, TIMING_SCALE_W));
@@ -134,8 +134,13 @@ class bgt_ref_timing;
     sum_cleared = 0;
     error_held = detector;
 
-    // An AFE write replaces the phase update only, a restart wins over both
+    // An AFE write replaces the phase update only, a windup clear the frequency update and the
+    // detector registers only, and a restart wins over every other write
     if (load) next_phase = initial_phase;
+    if (windup_clear) begin
+      next_freq = 0;
+      clear_detector();
+    end
     if (reinit) begin
       next_phase = initial_phase;
       next_freq  = 0;
