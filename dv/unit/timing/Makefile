@@ -43,7 +43,7 @@ test: $(BINARY)
 	@echo "bgt_timing_tb: run with initial-state seed $(SEED), log $(LOG)"
 	@rm -f $(COVERAGE_DATA)
 	@status=0; $(BINARY) $(RUN_FLAGS) $(RUN_PLUSARGS) > $(LOG) 2>&1 || status=$$?; \
-	grep -E '^(test |PASS|FAIL|  ERROR|  cycles|  slips|  first|  weights|  pipeline|        mode|        first|        FFE|        I |%Error|%Warning|\[)' $(LOG) | head -200; \
+	grep -E '^(test |PASS|FAIL|  ERROR|  cycles|  slips|  first|  weights|  pipeline|  windup|        mode|        first|        FFE|        I |%Error|%Warning|\[)' $(LOG) | head -250; \
 	if grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(LOG); then \
 	  tail_line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LOG) | tail -1); \
 	  if [ $$status -ne 0 ]; then \

@@ -115,7 +115,7 @@ class bgt_timing_ref;
                      int first_tap[bgt_pkg::NUM_PAIRS], int precursor_tap[bgt_pkg::NUM_PAIRS],
                      int postcursor_tap[bgt_pkg::NUM_PAIRS], bit training,
                      bgt_pkg::timing_mode_e mode, bit reinit, bit load, int phase_init,
-                     bgt_pkg::timing_config_t settings);
+                     bgt_pkg::timing_config_t settings, bit freq_clear = 0);
     int gain_kp;
     int gain_ki;
     longint freq_sum;
@@ -169,6 +169,12 @@ class bgt_timing_ref;
     tap_sum_held = tap_sum;
     sum_cleared = 0;
     error_held = detector;
+
+    // Windup clear: I and both detector registers, while the phase takes its update
+    if (freq_clear) begin
+      freq_next = 0;
+      clear_pipeline();
+    end
 
     // Reinitialize or load the phase
     if (reinit) begin

@@ -53,6 +53,7 @@ module bgt_timing_tb;
     int run_length;
     int reinit_percent;
     int load_percent;
+    int clear_percent;
     bit random_config;
     bit settings_change;
     bit mask_change;
@@ -69,6 +70,7 @@ module bgt_timing_tb;
   logic                                                top_tr_training = 0;
   timing_mode_e                                        seq_tr_mode = TIMING_HOLD;
   logic                                                seq_tr_reinit = 0;
+  logic                                                seq_tr_freq_clear = 0;
   timing_config_t                                      reg_tr_config = '0;
   afe_phase_t                                          reg_tr_phase_init = '0;
   logic                                                reg_tr_phase_load = 0;
@@ -91,6 +93,7 @@ module bgt_timing_tb;
       .top_tr_training       (top_tr_training),
       .seq_tr_mode           (seq_tr_mode),
       .seq_tr_reinit         (seq_tr_reinit),
+      .seq_tr_freq_clear     (seq_tr_freq_clear),
       .reg_tr_config         (reg_tr_config),
       .reg_tr_phase_init     (reg_tr_phase_init),
       .reg_tr_phase_load     (reg_tr_phase_load),
@@ -129,6 +132,7 @@ module bgt_timing_tb;
   timing_mode_e mode_in;
   bit reinit_in;
   bit load_in;
+  bit clear_in;
   int phase_init_in;
 
   // Coverage of the current test
@@ -167,6 +171,12 @@ module bgt_timing_tb;
   int mask_count;
   int load_running_count;
   int load_cleared_count;
+  int clear_count;
+  int clear_mode_count[4];
+  int clear_reinit_count;
+  int clear_load_count;
+  int clear_clamp_count;
+  int cleared_clear_count;
   longint phase_before;
   longint freq_before;
 
@@ -180,6 +190,7 @@ module bgt_timing_tb;
   timing_mode_e mode_before_last = TIMING_HOLD;
   int cleared_age = 0;
   bit cleared_by_reset = 1;
+  bit cleared_by_clear = 0;
 
   // Results
   string test_name;
@@ -336,6 +347,9 @@ module bgt_timing_tb;
     end
     reinit_in = random_range(1, 100) <= stimulus.reinit_percent;
     load_in = random_range(1, 100) <= stimulus.load_percent;
+
+    // Draw a windup clear only where a test asks for one, so that the other tests keep their stimulus
+    clear_in = stimulus.clear_percent > 0 && random_range(1, 100) <= stimulus.clear_percent;
     phase_init_in = random_range(0, CODES - 1);
     if (stimulus.random_config && $urandom_range(3, 0) == 0) config_value = random_config();
     if (stimulus.settings_change) begin
@@ -363,6 +377,7 @@ module bgt_timing_tb;
     top_tr_training = training_in;
     seq_tr_mode = mode_in;
     seq_tr_reinit = reinit_in;
+    seq_tr_freq_clear = clear_in;
     reg_tr_phase_load = load_in;
     reg_tr_phase_init = afe_phase_t'(phase_init_in);
     reg_tr_config = config_value;
@@ -377,9 +392,9 @@ module bgt_timing_tb;
       $display("  ERROR %s cycle %0d: %s expected %0d, seen %0d", test_name, cycle, what, expected,
                seen);
       $display(
-          "        mode %0d, reinit %0d, load %0d, phase init %0d, D used %0d, D formed %0d, Q %0d",
-          mode_in, reinit_in, load_in, phase_init_in, reference.detector_used, reference.detector,
-          reference.tap_sum);
+          "        mode %0d, reinit %0d, load %0d, clear %0d, phase init %0d, D used %0d, D formed %0d, Q %0d",
+          mode_in, reinit_in, load_in, clear_in, phase_init_in, reference.detector_used,
+          reference.detector, reference.tap_sum);
       $display("        first taps %0d %0d %0d %0d, pairs %b, FREQ_LIMIT %0d", first_tap_in[0],
                first_tap_in[1], first_tap_in[2], first_tap_in[3], config_value.pairs,
                config_value.freq_limit);
@@ -417,6 +432,13 @@ module bgt_timing_tb;
     reinit_count += int'(reinit_in);
     load_count += int'(load_in);
     meet_count += int'(reinit_in && load_in);
+    if (clear_in) begin
+      clear_count++;
+      clear_mode_count[int'(mode_in)]++;
+      clear_reinit_count += int'(reinit_in);
+      clear_load_count += int'(load_in);
+      clear_clamp_count += int'(reference.freq_clamp);
+    end
     slip_forward_count += int'(reference.slip_forward);
     slip_backward_count += int'(reference.slip_backward);
     limit_count += int'(reference.limit);
@@ -488,6 +510,7 @@ module bgt_timing_tb;
     cleared_age++;
     if (running && cleared_age <= 2) begin
       if (cleared_by_reset) cleared_reset_count++;
+      else if (cleared_by_clear) cleared_clear_count++;
       else cleared_reinit_count++;
     end
 
@@ -512,9 +535,10 @@ module bgt_timing_tb;
       if (running && reference.detector_used != 0) load_running_count++;
       if (cleared_age <= 2) load_cleared_count++;
     end
-    if (reinit_in) begin
+    if (reinit_in || clear_in) begin
       cleared_age = 0;
       cleared_by_reset = 0;
+      cleared_by_clear = !reinit_in;
     end
 
     // Shift the history
@@ -536,7 +560,7 @@ module bgt_timing_tb;
     tap_sum_held_before = reference.tap_sum_held;
     cleared_before = reference.sum_cleared;
     reference.step(residual_in, decision_in, first_tap_in, precursor_tap_in, postcursor_tap_in,
-                   training_in, mode_in, reinit_in, load_in, phase_init_in, config_value);
+                   training_in, mode_in, reinit_in, load_in, phase_init_in, config_value, clear_in);
     count_cycle();
     cycle++;
   endtask
@@ -547,7 +571,7 @@ module bgt_timing_tb;
 
   // Drive one directed cycle with zero symbols, so that the taps have no weight
   task automatic run_directed(timing_mode_e mode, bit reinit = 0, bit load = 0, int phase_init = 0,
-                              bit random_taps = 0);
+                              bit random_taps = 0, bit clear = 0);
     foreach (residual_in[p, l]) begin
       residual_in[p][l] = 0;
       decision_in[p][l] = 0;
@@ -561,16 +585,18 @@ module bgt_timing_tb;
     mode_in = mode;
     reinit_in = reinit;
     load_in = load;
+    clear_in = clear;
     phase_init_in = phase_init;
     run_cycle(0);
   endtask
 
   // Drive one traffic cycle with the given mode, reinitialization and load
-  task automatic run_override(timing_mode_e mode, bit reinit = 0, bit load = 0);
+  task automatic run_override(timing_mode_e mode, bit reinit = 0, bit load = 0, bit clear = 0);
     make_inputs();
     mode_in   = mode;
     reinit_in = reinit;
     load_in   = load;
+    clear_in  = clear;
     run_cycle(0);
   endtask
 
@@ -590,6 +616,7 @@ module bgt_timing_tb;
     reference.reset();
     cleared_age = 0;
     cleared_by_reset = 1;
+    cleared_by_clear = 0;
     mode_last = TIMING_HOLD;
     mode_before_last = TIMING_HOLD;
     repeat (hold_cycles) begin
@@ -620,6 +647,7 @@ module bgt_timing_tb;
     stimulus.run_length = 40;
     stimulus.reinit_percent = reinit_percent;
     stimulus.load_percent = load_percent;
+    stimulus.clear_percent = 0;
     stimulus.random_config = 0;
     stimulus.settings_change = 0;
     stimulus.mask_change = 0;
@@ -664,6 +692,12 @@ module bgt_timing_tb;
     mask_count = 0;
     load_running_count = 0;
     load_cleared_count = 0;
+    clear_count = 0;
+    foreach (clear_mode_count[m]) clear_mode_count[m] = 0;
+    clear_reinit_count = 0;
+    clear_load_count = 0;
+    clear_clamp_count = 0;
+    cleared_clear_count = 0;
   endfunction
 
   task automatic begin_test(string name, int seed);
@@ -712,6 +746,11 @@ module bgt_timing_tb;
     $display(
         "  pipeline: D changed by the settings of its own cycle in %0d cycles, the sums by the mask in %0d; loads %0d on a running loop, %0d on cleared registers",
         settings_count, mask_count, load_running_count, load_cleared_count);
+    $display(
+        "  windup clears %0d (hold %0d, acquire %0d, track %0d, coast %0d), with a reinitialization %0d, with a load %0d, on a clamping update %0d; updates on registers cleared by it %0d",
+        clear_count, clear_mode_count[TIMING_HOLD], clear_mode_count[TIMING_ACQUIRE],
+        clear_mode_count[TIMING_TRACK], clear_mode_count[TIMING_COAST], clear_reinit_count,
+        clear_load_count, clear_clamp_count, cleared_clear_count);
     if (test_errors == 0 && test_checks > 0) begin
       tests_passed++;
       $display("PASS  %s (%0d checks)", test_name, test_checks);
@@ -1197,6 +1236,125 @@ module bgt_timing_tb;
     end_test();
   endtask
 
+  // Loop registers and the clamp flag after the next rising edge, against values worked out from
+  // the specification
+  task automatic check_clear(string what, longint phase_expected, longint freq_expected,
+                             bit clamp_expected);
+    @(posedge clk);
+    #1;
+    compare({what, ": tr_reg_phase"}, phase_expected, longint'(tr_reg_phase));
+    compare({what, ": tr_reg_freq"}, freq_expected, longint'(tr_reg_freq));
+    compare({what, ": tr_reg_freq_clamp"}, longint'(clamp_expected), longint'(tr_reg_freq_clamp));
+  endtask
+
+  function automatic longint phase_plus(longint phase, longint step);
+    return (phase + step + bgt_timing_ref::PHASE_TURN) % bgt_timing_ref::PHASE_TURN;
+  endfunction
+
+  // Windup clears on a clamped frequency in every mode, with a reinitialization and with a load.
+  // Zero decisions give D = -TARGET = 1000, so ACQUIRE adds rnde(256000, 5) = 8000 to I and
+  // rnde(256000, 4) = 16000 to the phase, TRACK 2000 to the phase, and I clamps at 256 * 100.
+  task automatic test_freq_clear_directed();
+    localparam int LIMIT = 100;
+    localparam longint FREQ_CLAMPED = 256 * LIMIT;
+    localparam longint PHASE_ACQUIRE = 16000;
+    localparam longint PHASE_TRACK = 2000;
+    timing_mode_e modes[4] = '{TIMING_ACQUIRE, TIMING_TRACK, TIMING_COAST, TIMING_HOLD};
+    longint steps[4] = '{
+        FREQ_CLAMPED / 256 + PHASE_ACQUIRE,
+        FREQ_CLAMPED / 256 + PHASE_TRACK,
+        FREQ_CLAMPED / 256,
+        0
+    };
+    longint phase;
+    int phase_init;
+    begin_test("freq_clear_directed", 29);
+    config_value.freq_limit = TIMING_LIMIT_W'(LIMIT);
+    config_value.target[0]  = TIMING_TARGET_W'(-1000);
+    run_directed(TIMING_HOLD, 1, 0, random_range(0, CODES - 1), 1);
+    repeat (2) run_directed(TIMING_HOLD, 0, 0, 0, 1);
+
+    for (int round = 0; round < 8; round++) begin
+      // Wind I into its clamp on a steady D
+      repeat (8) run_directed(TIMING_ACQUIRE, 0, 0, 0, 1);
+
+      // Clear in each mode; the phase takes the update of that mode, the clamp is still flagged
+      run_directed(modes[round%4], 0, 0, 0, 1, 1);
+      phase = longint'(tr_reg_phase);
+      phase = phase_plus(phase, steps[round%4]);
+      check_clear($sformatf("clear in mode %0d", modes[round%4]), phase, 0,
+                  modes[round%4] == TIMING_ACQUIRE || modes[round%4] == TIMING_TRACK);
+
+      // The next two updates use the cleared D = 0, the third one D = 1000 again
+      repeat (2) run_directed(TIMING_ACQUIRE, 0, 0, 0, 1);
+      check_clear("two updates after a clear", phase, 0, 0);
+      run_directed(TIMING_ACQUIRE, 0, 0, 0, 1);
+      check_clear("third update after a clear", phase_plus(phase, PHASE_ACQUIRE), 8000, 0);
+
+      // Clear with a reinitialization (round 4 on also with a load), which sets the phase
+      repeat (8) run_directed(TIMING_ACQUIRE, 0, 0, 0, 1);
+      phase_init = random_range(0, CODES - 1);
+      run_directed(TIMING_ACQUIRE, 1, round >= 4, phase_init, 1, 1);
+      check_clear("clear with a reinitialization", longint'(phase_init) << TIMING_FRAC, 0, 1);
+      repeat (2) run_directed(TIMING_TRACK, 0, 0, 0, 1);
+      check_clear("two updates after a clear with a reinitialization",
+                  longint'(phase_init) << TIMING_FRAC, 0, 0);
+
+      // Clear with a load, which keeps the loaded phase over the two updates on D = 0
+      repeat (8) run_directed(TIMING_ACQUIRE, 0, 0, 0, 1);
+      phase_init = random_range(0, CODES - 1);
+      run_directed(TIMING_ACQUIRE, 0, 1, phase_init, 1, 1);
+      check_clear("clear with a load", longint'(phase_init) << TIMING_FRAC, 0, 1);
+      repeat (2) run_directed(TIMING_ACQUIRE, 0, 0, 0, 1);
+      check_clear("two updates after a clear with a load", longint'(phase_init) << TIMING_FRAC, 0,
+                  0);
+    end
+    require(clear_count == 24 && clear_reinit_count == 8 && clear_load_count == 12,
+            "clears alone, with a reinitialization and with a load");
+    foreach (clear_mode_count[m]) require(clear_mode_count[m] >= 2, "clears in every mode");
+    require(clear_clamp_count == 20, "clears on a clamping update");
+    end_test();
+  endtask
+
+  // Windup clears in random traffic, among reinitializations, loads and frequency clamps
+  task automatic test_freq_clear_random();
+    begin_test("freq_clear_random", 30);
+    set_stimulus(RESIDUAL_LEVELS, 200, MODE_RUNS, TIMING_TRACK, 2, 2);
+    stimulus.tap_style = TAP_RANDOM;
+    stimulus.random_config = 1;
+    stimulus.run_length = 20;
+    stimulus.clear_percent = 3;
+    random_targets(100, 5000);
+    run_cycles(4000);
+
+    // A steady target with small integral gains drives I into both clamps between clears
+    set_stimulus(RESIDUAL_FULL, 0, MODE_RUNS, TIMING_TRACK, 1, 1);
+    stimulus.run_length = 300;
+    stimulus.clear_percent = 1;
+    for (int round = 0; round < 4; round++) begin
+      config_value = random_config();
+      config_value.ki_acquire = TIMING_GAIN_W'(round % 3);
+      config_value.ki_track = TIMING_GAIN_W'(round % 2);
+      config_value.target[0] = TIMING_TARGET_W'((round % 2 == 0) ? -20000 : 20000);
+      config_value.target[1] = config_value.target[0];
+      run_cycles(2000);
+    end
+
+    // Clears, reinitializations and loads in a third of the cycles, often together
+    set_stimulus(RESIDUAL_LEVELS, 200, MODE_RANDOM, TIMING_TRACK, 30, 30);
+    stimulus.clear_percent = 30;
+    config_value = random_config();
+    random_targets(100, 5000);
+    run_cycles(2000);
+    require(clear_count > 600, "windup clears");
+    foreach (clear_mode_count[m]) require(clear_mode_count[m] > 50, "clears in every mode");
+    require(clear_reinit_count > 100 && clear_load_count > 100,
+            "clears with a reinitialization and with a load");
+    require(clear_clamp_count > 20, "clears on a clamping update");
+    require(cleared_clear_count > 300, "updates on registers cleared by a windup clear");
+    end_test();
+  endtask
+
   initial begin
     $display("bgt_timing_tb: start");
     test_power_up();
@@ -1218,6 +1376,8 @@ module bgt_timing_tb;
     test_settings_change();
     test_load_pipeline();
     test_mask_change();
+    test_freq_clear_directed();
+    test_freq_clear_random();
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end
