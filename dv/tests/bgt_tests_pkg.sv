@@ -1028,6 +1028,7 @@ package bgt_tests_pkg;
       "phase_orders": test_phase_orders(env);
       "freeze_restarts": test_freeze_restarts(env);
       "maxwait": test_maxwait(env);
+      "windup_restart": test_windup_restart(env);
       "overload_burst": test_overload_burst(env);
       "overload_coast": test_overload_coast(env);
       "partner_silent": test_partner_silent(env);

@@ -1375,6 +1375,320 @@
     env.check(field(value, 0, 2) == int'(PHASE_DATA), "STATUS.PHASE left DATA");
   endtask
 
+  // Windup restart of the follower's frequency in SILENT
+  localparam int WINDUP_HOLD_CYCLES = 4096;
+  localparam longint WINDUP_MARGIN = 224;
+  localparam int unsigned WINDUP_TARGET = 32'hFC18_FC18;
+  localparam longint WINDUP_DETECTOR = 1000;
+  localparam int unsigned WINDUP_AGC_BAND = 32'h0140_0000;
+  localparam int WINDUP_WAIT_LIMIT = 20000;
+  localparam int WINDUP_STAY_CYCLES = WINDUP_HOLD_CYCLES + 1000;
+  localparam longint PHASE_MODULUS = longint'(1) << 23;
+
+  // Windup rule of the reference model, looked at after the model stepped through cycle q: the
+  // run of cycles in which I is wound, the cycles in which the rule fired, and PHI and I before
+  // and after each firing
+  class windup_watch;
+    bgt_tb_env env;
+    longint wound_since;
+    longint fire_cycles[$];
+    longint fire_starts[$];
+    longint phase_before[$];
+    longint phase_after[$];
+    longint freq_before[$];
+    longint last_phase;
+    longint last_freq;
+
+    function new(bgt_tb_env environment);
+      env = environment;
+      wound_since = -1;
+      last_phase = 0;
+      last_freq = 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge env.vif.clk);
+        #1ns;
+        look();
+      end
+    endtask
+
+    function void look();
+      bgt_model_pkg::bgt_ref_model model;
+      longint cycle;
+      longint freq;
+      longint limit;
+      cycle = env.dut_cycle;
+      model = env.scoreboard.reference;
+      if (cycle < 0 || model == null) return;
+
+      // Firing in cycle q, with the run that led to it
+      if (model.seq.windup_clear) begin
+        fire_cycles.push_back(cycle);
+        fire_starts.push_back(wound_since);
+        phase_before.push_back(last_phase);
+        phase_after.push_back(model.timing.phase_acc);
+        freq_before.push_back(last_freq);
+      end
+
+      // I held in cycle q + 1 against the margin of the limit held in q
+      freq  = model.timing.freq;
+      limit = longint'(model.regs.field(ADDR_TIMING_LIMIT, 0, 23));
+      if ((freq < 0 ? -freq : freq) > WINDUP_MARGIN * limit) begin
+        if (wound_since < 0) wound_since = cycle + 1;
+      end else begin
+        wound_since = -1;
+      end
+      last_phase = model.timing.phase_acc;
+      last_freq  = freq;
+    endfunction
+  endclass
+
+  // Run until the model's windup run counter holds at least the given count
+  task automatic wait_windup_run(bgt_tb_env env, int count, string label);
+    int waited;
+    waited = 0;
+    while (env.scoreboard.reference.seq.windup_run < count && waited < WINDUP_WAIT_LIMIT) begin
+      env.cycles(1);
+      waited++;
+    end
+    env.note($sformatf(
+             "%s: windup run %0d in cycle %0d",
+             label,
+             env.scoreboard.reference.seq.windup_run,
+             env.current_dut_cycle()
+             ));
+    env.check(env.scoreboard.reference.seq.windup_run >= count, $sformatf(
+              "%s: the model's windup run did not reach %0d within %0d cycles",
+              label,
+              count,
+              WINDUP_WAIT_LIMIT
+              ));
+  endtask
+
+  // Stay with I wound for longer than the hold and check that the rule never fires
+  task automatic check_no_windup(bgt_tb_env env, windup_watch watch, string label, int role,
+                                 int phase, longint clamped);
+    int fires;
+    int unsigned value;
+    fires = watch.fire_cycles.size();
+    env.cycles(WINDUP_STAY_CYCLES);
+    env.read_reg(REG_STATUS, value);
+    env.note($sformatf(
+             "%s: STATUS 0x%08h, I wound since cycle %0d, %0d firings in %0d cycles",
+             label,
+             value,
+             watch.wound_since,
+             watch.fire_cycles.size() - fires,
+             WINDUP_STAY_CYCLES
+             ));
+    env.check(
+        field(value, 0, 2) == phase && field(value, 2, 1) == role, $sformatf(
+        "%s: STATUS shows phase %0d and role %0d", label, field(value, 0, 2), field(value, 2, 1)));
+    env.check(watch.wound_since >= 0 && completed_cycle(env
+              ) - watch.wound_since >= longint'(WINDUP_HOLD_CYCLES), $sformatf(
+              "%s: I was not wound for %0d cycles", label, WINDUP_HOLD_CYCLES));
+    env.check(watch.fire_cycles.size() == fires, $sformatf("%s: the windup rule fired", label));
+    env.read_reg(ADDR_TIMING_FREQ, value);
+    env.note($sformatf("%s: TIMING_FREQ %0d, expected the clamp %0d", label, int'(value), clamped));
+    env.check(longint'(int'(value)) == clamped, $sformatf("%s: I left its clamp", label));
+  endtask
+
+  // A silent partner with a nonzero TIMING_TARGET winds the follower's frequency to its clamp in
+  // the acquisition step of SILENT. The rule must restart SILENT WINDUP_HOLD cycles later, and
+  // never for the leader, in TRAINING or in software mode.
+  task automatic test_windup_restart(bgt_tb_env env);
+    windup_watch watch;
+    coef_slot_list_t slots;
+    int values[$];
+    int unsigned value;
+    int unsigned status_before;
+    int unsigned mse_before;
+    longint clamped;
+    longint predicted;
+    longint fire;
+    longint completed;
+    longint expected;
+    longint step;
+    int reads;
+    int read_errors;
+    int first_step;
+    watch = new(env);
+    fork
+      watch.run();
+    join_none
+    slots = sample_coefficients();
+    foreach (slots[index]) values.push_back(reset_word(slots[index].unit, slots[index].tap));
+    clamped = 256 * longint'(TIMING_LIMIT_RESET);
+    first_step = field(SCHED_START_RESET, 0, 4);
+
+    // Follower in SILENT under the reset schedule, no signal, D = -TARGET = 1000 from zero
+    // decisions in the training set
+    env.adc_mode = ADC_ZERO;
+    env.tx_mode = TX_ZERO;
+    env.ctl_role = 1'b0;
+    env.ctl_phase = int'(PHASE_IDLE);
+    env.reset_dut(6);
+    env.write_reg(ADDR_TIMING_TARGET, WINDUP_TARGET);
+    env.note($sformatf(
+             "follower in SILENT with the partner silent, TIMING_TARGET 0x%08h, FREQ_LIMIT %0d, so I clamps at %0d and is wound above %0d",
+             WINDUP_TARGET,
+             TIMING_LIMIT_RESET,
+             clamped,
+             WINDUP_MARGIN * TIMING_LIMIT_RESET
+             ));
+    env.ctl_phase = int'(PHASE_SILENT);
+
+    // Step 1 acquires and winds I; the gain loop of step 0 will not step again
+    wait_windup_run(env, 500, "acquisition in step 1");
+    env.note($sformatf("I wound from cycle %0d in the model", watch.wound_since));
+    env.write_reg(ADDR_AGC_BAND, WINDUP_AGC_BAND);
+    load_samples(env, slots, 'h1F, values);
+    env.note($sformatf("%0d coefficients of every unit loaded while I is wound", slots.size()));
+    wait_windup_run(env, WINDUP_HOLD_CYCLES - 200, "before the restart");
+    env.read_reg(REG_STATUS, status_before);
+    env.read_reg(ADDR_MSE, mse_before);
+    env.note($sformatf(
+             "before the restart: STATUS 0x%08h (step %0d, gain code %0d), MSE[0] 0x%08h",
+             status_before,
+             field(
+                 status_before, STATUS_STEP_SHIFT, 4
+             ),
+             field(
+                 status_before, STATUS_GAIN_CODE_SHIFT, 6
+             ),
+             mse_before
+             ));
+    env.check(field(status_before, STATUS_STEP_SHIFT, 4) == first_step + 1,
+              "the follower is not in its acquisition step before the restart");
+    env.check(field(status_before, STATUS_GAIN_CODE_SHIFT, 6) != AFE_GAIN_RESET,
+              "the gain loop did not move the gain code, so keeping it cannot be told");
+
+    // TIMING_FREQ read back to back across the restart that the model predicts
+    wait_windup_run(env, WINDUP_HOLD_CYCLES - 12, "reads across the restart");
+    predicted = env.current_dut_cycle() + longint'(WINDUP_HOLD_CYCLES - 1) -
+        longint'(env.scoreboard.reference.seq.windup_run);
+    env.note($sformatf("the model fires in cycle %0d", predicted));
+    reads = 0;
+    read_errors = 0;
+    do begin
+      env.read_reg(ADDR_TIMING_FREQ, value);
+      completed = completed_cycle(env);
+      expected  = (completed <= predicted) ? clamped : 0;
+      reads++;
+      if (longint'(int'(value)) != expected) begin
+        read_errors++;
+        env.fail(
+            $sformatf(
+            "TIMING_FREQ read in cycle %0d is %0d, expected %0d", completed, int'(value), expected
+            ));
+      end
+    end while (completed < predicted + 8);
+    env.note($sformatf(
+             "%0d TIMING_FREQ reads in cycles %0d to %0d, %0d wrong",
+             reads,
+             predicted - 12,
+             completed,
+             read_errors
+             ));
+
+    // The restart comes exactly WINDUP_HOLD cycles after I is first wound
+    env.check(watch.fire_cycles.size() == 1, $sformatf(
+              "the windup rule fired %0d times", watch.fire_cycles.size()));
+    if (watch.fire_cycles.size() > 0) begin
+      fire = watch.fire_cycles[0];
+      env.note($sformatf(
+               "windup restart at the end of cycle %0d, I wound from cycle %0d, %0d cycles before the restart acts",
+               fire,
+               watch.fire_starts[0],
+               fire + 1 - watch.fire_starts[0]
+               ));
+      env.check(fire == predicted, "the rule fired in another cycle than predicted");
+      env.check(fire + 1 - watch.fire_starts[0] == longint'(WINDUP_HOLD_CYCLES), $sformatf(
+                "the restart acts %0d cycles after I is first wound, expected %0d",
+                fire + 1 - watch.fire_starts[0],
+                WINDUP_HOLD_CYCLES
+                ));
+
+      // PHI takes the ACQUIRE update of that cycle: rnde(I, 8) + rnde(D * 256, KP)
+      step = round_even(watch.freq_before[0], 8) +
+          round_even(WINDUP_DETECTOR * 256, field(TIMING_GAIN_RESET, 0, 5));
+      env.note($sformatf(
+               "PHI %0d before the restart and %0d after it, step %0d expected",
+               watch.phase_before[0],
+               watch.phase_after[0],
+               step
+               ));
+      env.check((watch.phase_before[0] + step) % PHASE_MODULUS == watch.phase_after[0],
+                "PHI did not take its update in the cycle of the restart");
+    end
+
+    // Schedule, averages, frequency, gain code and counters after the restart
+    env.read_reg(REG_STATUS, value);
+    env.note($sformatf(
+             "after the restart: STATUS 0x%08h (step %0d, gain code %0d, status %0d)",
+             value,
+             field(
+                 value, STATUS_STEP_SHIFT, 4
+             ),
+             field(
+                 value, STATUS_GAIN_CODE_SHIFT, 6
+             ),
+             field(
+                 value, 3, 1
+             )
+             ));
+    env.check(field(value, STATUS_STEP_SHIFT, 4) == first_step, $sformatf(
+              "STATUS.STEP %0d after the restart, expected %0d",
+              field(
+                  value, STATUS_STEP_SHIFT, 4
+              ),
+              first_step
+              ));
+    env.check(field(value, STATUS_GAIN_CODE_SHIFT, 6) == field(
+              status_before, STATUS_GAIN_CODE_SHIFT, 6), "the gain code changed");
+    env.check(field(value, 3, 1) == 0, "Loc_rcvr_status is OK after the restart");
+    env.read_reg(ADDR_TIMING_FREQ, value);
+    env.note($sformatf("TIMING_FREQ %0d after the restart", int'(value)));
+    env.check(value == 0, "TIMING_FREQ is not 0 after the restart");
+    if (watch.fire_cycles.size() > 0) begin
+      env.read_reg(ADDR_TIMING_PHASE, value);
+      env.note($sformatf("TIMING_PHASE %0d held in step 0", value));
+      env.check(longint'(value) == watch.phase_after[0], "PHI moved or was not kept");
+    end
+    env.read_reg(ADDR_MSE, value);
+    env.note($sformatf("MSE[0] 0x%08h after the restart, 0x%08h before", value, mse_before));
+    env.check(value > mse_before, "MSE[0] did not restart");
+    env.read_reg(ADDR_CNT_MAXWAIT, value);
+    env.note($sformatf("CNT_MAXWAIT %0d", value));
+    env.check(value == 0, "the windup restart counted in CNT_MAXWAIT");
+    env.read_reg(ADDR_CNT_FREQ_CLAMP, value);
+    env.note($sformatf("CNT_FREQ_CLAMP %0d", value));
+    env.check(value > 0, "no frequency clamp counted before the restart");
+    check_restart(env, "coefficients after the windup restart", slots,
+                  (1 << ADAPT_ECHO) | (1 << ADAPT_NEXT), 1'b1, FFE_MAIN_INIT_RESET, GAIN_INIT_RESET,
+                  values);
+
+    // The same windup under software ACQUIRE, in TRAINING and for the leader, each kept over
+    // IDLE by a warm restart
+    env.write_reg(REG_CTRL, CTRL_WARM_RESTART);
+    env.write_reg(REG_ADAPT_CTRL, ADAPT_SOFTWARE | TIMING_MODE_ACQUIRE);
+    env.note("software ACQUIRE in SILENT winds I again");
+    check_no_windup(env, watch, "follower in SILENT, software mode", 0, int'(PHASE_SILENT),
+                    clamped);
+    env.ctl_phase = int'(PHASE_TRAINING);
+    env.cycles(4);
+    env.write_reg(REG_ADAPT_CTRL, 0);
+    check_no_windup(env, watch, "follower in TRAINING", 0, int'(PHASE_TRAINING), clamped);
+    env.ctl_phase = int'(PHASE_IDLE);
+    env.cycles(4);
+    env.ctl_role  = 1'b1;
+    env.ctl_phase = int'(PHASE_SILENT);
+    check_no_windup(env, watch, "leader in SILENT", 1, int'(PHASE_SILENT), clamped);
+    env.note($sformatf("%0d windup restarts in the whole run", watch.fire_cycles.size()));
+  endtask
+
   // 64-symbol rail burst on one pair in DATA: no status drop, no update in the hold-off
   task automatic test_overload_burst(bgt_tb_env env);
     adc_override adc;
