@@ -70,7 +70,7 @@ module bgt_timing_tb;
   logic                                                top_tr_training = 0;
   timing_mode_e                                        seq_tr_mode = TIMING_HOLD;
   logic                                                seq_tr_reinit = 0;
-  logic                                                seq_tr_freq_clear = 0;
+  logic                                                seq_tr_windup_clear = 0;
   timing_config_t                                      reg_tr_config = '0;
   afe_phase_t                                          reg_tr_phase_init = '0;
   logic                                                reg_tr_phase_load = 0;
@@ -93,7 +93,7 @@ module bgt_timing_tb;
       .top_tr_training       (top_tr_training),
       .seq_tr_mode           (seq_tr_mode),
       .seq_tr_reinit         (seq_tr_reinit),
-      .seq_tr_freq_clear     (seq_tr_freq_clear),
+      .seq_tr_windup_clear   (seq_tr_windup_clear),
       .reg_tr_config         (reg_tr_config),
       .reg_tr_phase_init     (reg_tr_phase_init),
       .reg_tr_phase_load     (reg_tr_phase_load),
@@ -377,7 +377,7 @@ module bgt_timing_tb;
     top_tr_training = training_in;
     seq_tr_mode = mode_in;
     seq_tr_reinit = reinit_in;
-    seq_tr_freq_clear = clear_in;
+    seq_tr_windup_clear = clear_in;
     reg_tr_phase_load = load_in;
     reg_tr_phase_init = afe_phase_t'(phase_init_in);
     reg_tr_config = config_value;
