@@ -10,7 +10,7 @@ class bgt_ref_seq;
   localparam int POLARITY_AVERAGE_SHIFT = 8;
   localparam int EQUALIZER_UNITS = (1 << int'(ADAPT_FFE)) | (1 << int'(ADAPT_DFE)) |
       (1 << int'(ADAPT_GAIN));
-  localparam int WINDUP_HOLD = 4096;
+  localparam int WINDUP_HOLD_CYCLES = 4096;
   localparam longint WINDUP_MARGIN = 224;
   localparam int FREQ_LIMIT_W = 23;
 
@@ -266,7 +266,7 @@ class bgt_ref_seq;
     ok_fires = !good_paused && fires(good_run, good_all, ok_hold);
 
     // Windup of the follower's frequency in SILENT, with I and FREQ_LIMIT as held in this cycle
-    windup_clear = windup_armed && fires(windup_run, wound, WINDUP_HOLD);
+    windup_clear = windup_armed && fires(windup_run, wound, WINDUP_HOLD_CYCLES);
 
     // Negated pairs, evaluated outside IDLE and software mode, and not in a held step
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
