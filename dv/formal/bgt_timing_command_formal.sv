@@ -10,6 +10,7 @@ module bgt_timing_command_formal
     input logic                                      top_tr_training,
     input timing_mode_e                              seq_tr_mode,
     input logic                                      seq_tr_reinit,
+    input logic                                      seq_tr_windup_clear,
     input timing_config_t                            reg_tr_config,
     input afe_phase_t                                reg_tr_phase_init,
     input logic                                      reg_tr_phase_load
@@ -65,6 +66,7 @@ module bgt_timing_command_formal
       .top_tr_training     (top_tr_training),
       .seq_tr_mode         (seq_tr_mode),
       .seq_tr_reinit       (seq_tr_reinit),
+      .seq_tr_windup_clear (seq_tr_windup_clear),
       .reg_tr_config       (reg_tr_config),
       .reg_tr_phase_init   (reg_tr_phase_init),
       .reg_tr_phase_load   (reg_tr_phase_load),
