@@ -483,11 +483,15 @@ every pair that failed.
        +0.42, +1.00, +0.69 and +0.26 UI, test seed 628
      - the windup of the timing loop. Step 0 takes the gain code from 32 to
        22, ``I`` reaches 0.0624 code per cycle by cycle 8,193 and then stays
-       at the clamp of 0.0625 (the partner needs 0.0384), the command slips
-       216 times forward, every pair stays between 5.6 and 11.5 dB, and no first
-       OK comes within 154,096 cycles. With seed 528 the loop holds the
-       partner's frequency and pair 2, at +0.71 UI (0.598/0.476), stays near
-       6 dB instead, also without a first OK
+       at the clamp of 0.0625 (the partner needs 0.0384). Before the windup
+       restart the command slipped 216 times forward, every pair stayed
+       between 5.6 and 11.5 dB, and no first OK came within 154,096 cycles.
+       With the rule SILENT starts again twice, the third acquisition locks
+       at 0.0385 code per cycle, the first OK comes at 82,524 symbols and the
+       second at 127,594, and none of 16,000 decisions in DATA is wrong. With
+       seed 528 and before the rule, the loop held the partner's frequency
+       and pair 2, at +0.71 UI (0.598/0.476), stayed near 6 dB instead, also
+       without a first OK
    * - ``sparse_rail_full_scale``
      - follower at +150 ppm, 0 m, 209.8 LSB per level, AFE delay 3, phases
        drawn (+0.12, +0.37, +0.96, +0.26 UI), echo scaled to 0.74, 0.97, 0.94
@@ -501,8 +505,9 @@ every pair that failed.
        74,290 symbols, and none of 16,000 decisions in DATA is wrong
 
 Six of the nine tests showed the reported failure on the design before the
-polarity rule and the paused good run. With them ``closed_eye_sign_50m`` and
-``sparse_rail_full_scale`` pass, and the other four are listed in
+polarity rule, the paused good run and the windup restart. With them
+``closed_eye_sign_50m``, ``sparse_rail_full_scale`` and
+``windup_full_scale`` pass, and the other three are listed in
 ``known_failures.txt``. Two of them needed another stimulus seed
 than the first one tried (621 instead of 521, 628 instead of 528), and the
 table gives what the first seed showed. In the three that pass, the follower's
@@ -1300,6 +1305,18 @@ Register, reset and rule tests
        cycles after ``A_pol`` of pair 2 goes below 0 again, restart its
        ``A_pol`` and ``A_mse``, and leave its FFE, DFE and gain trim at their
        initial values when they are read back
+   * - ``windup_restart``
+     - a follower in SILENT with the partner silent and TIMING_TARGET
+       nonzero, so that ``D`` is ``-TARGET`` and step 1 winds ``I`` to its
+       clamp. The coefficients of every unit are loaded while ``I`` is wound
+       up. The restart must come exactly WINDUP_HOLD cycles after the
+       frequency first stays wound up in the reference model, STATUS.STEP
+       must return to SILENT's first step, TIMING_FREQ must read 0 in the
+       reads across the restart, every FFE, DFE and gain-trim coefficient
+       read must hold its initial value and every echo and NEXT coefficient
+       its loaded one, and the gain code, the phase and CNT_MAXWAIT must be
+       kept. The same windup held for 5,096 cycles must not restart the
+       schedule in software mode, in TRAINING or for the leader
    * - ``holdoff_pause``
      - the same link with every unit frozen, OK_HOLD 1024 and a RETRAIN, then
        four isolated rail samples on pair 2 during the hold. The good run
@@ -1411,7 +1428,11 @@ lock with a nonzero TARGET, after which the two updates must use ``D = 0``
 (``cleared_pipeline``), SCALE, TARGET and the symbol set changed in the cycle
 that forms ``D`` (``settings_change``), AFE loads on a running loop and on
 cleared registers (``load_pipeline``), and TIMING_PAIRS changed in traffic
-(``mask_change``).
+(``mask_change``). Two tests aim at the windup clear: ``freq_clear_directed``
+checks ``I``, ``PHI`` and the clamp flag after a clear in every mode, with a
+reinitialization and with an AFE load in the same cycle, against values
+worked out from the specification, and ``freq_clear_random`` drives about 800
+clears in traffic.
 
 Coverage
 --------
@@ -1517,8 +1538,10 @@ instances and the testbenches. Every point must be hit at least once.
      - ``status_ok``, ``status_not_ok``
      - Loc_rcvr_status going OK and going NOT_OK
    * - ``bgt_seq_cover``
-     - ``maxwait_expiry``, ``retrain_command``, ``retrain_counted``
-     - a maxwait expiry, a RETRAIN write and a counted retrain
+     - ``maxwait_expiry``, ``windup_restart``, ``retrain_command``,
+       ``retrain_counted``
+     - a maxwait expiry, a windup restart, a RETRAIN write and a counted
+       retrain
    * - ``bgt_seq_cover``
      - ``holdoff_start``, ``overload_counted``
      - an overload hold-off starting and an overload counted

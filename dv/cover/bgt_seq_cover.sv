@@ -10,6 +10,7 @@ module bgt_seq_cover
     input seq_status_t                 seq_reg_status,
     input logic                        seq_ctl_loc_rcvr_status,
     input logic                        seq_reg_maxwait,
+    input logic                        seq_tr_windup_clear,
     input logic                        reg_seq_retrain,
     input logic                        seq_reg_retrain,
     input logic        [NUM_PAIRS-1:0] seq_reg_overload,
@@ -111,6 +112,8 @@ module bgt_seq_cover
   cover property (@(posedge clk) disable iff (!rst_n) $fell(seq_ctl_loc_rcvr_status));
   maxwait_expiry :
   cover property (@(posedge clk) disable iff (!rst_n) seq_reg_maxwait);
+  windup_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_tr_windup_clear);
   retrain_command :
   cover property (@(posedge clk) disable iff (!rst_n) reg_seq_retrain);
   retrain_counted :
@@ -134,6 +137,7 @@ bind bgt_seq bgt_seq_cover u_seq_cover (
     .seq_reg_status         (seq_reg_status),
     .seq_ctl_loc_rcvr_status(seq_ctl_loc_rcvr_status),
     .seq_reg_maxwait        (seq_reg_maxwait),
+    .seq_tr_windup_clear    (seq_tr_windup_clear),
     .reg_seq_retrain        (reg_seq_retrain),
     .seq_reg_retrain        (seq_reg_retrain),
     .seq_reg_overload       (seq_reg_overload),

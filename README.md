@@ -20,8 +20,9 @@ still stall in TRAINING for some stimuli, a step of the partner's clock in DATA
 loses lock, and a pair whose arrival phase puts two nearly equal samples at its
 pulse peak can stay near 6 dB, so that the leader does not start up at such
 phases at 50 m and at 0 m after a follower start, and neither role starts up
-at 100 m. A follower near full scale at 0 m can wind its frequency to the
-limit in SILENT (see [Known issues](#known-issues)).
+at 100 m (see [Known issues](#known-issues)). A follower whose frequency stays
+near its limit in SILENT starts its acquisition again, so the follower near
+full scale at 0 m that wound its frequency up now starts up.
 
 The block is not released. A release needs the start-up at 100 m, every unit
 through `make pnr` and a gate-level replay of a top-level test. The netlist
@@ -72,7 +73,9 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
   per-pair gate that holds a pair's FFE, DFE and gain trim in the gated steps
   until its MSE falls below MSE_GATE, and a polarity average per pair that
   keeps a pair deciding the negated partner symbols from qualifying and
-  starts its equalizer again.
+  starts its equalizer again, and a windup restart that starts the
+  follower's SILENT schedule, its equalizers and its frequency again when
+  the frequency has stayed within an eighth of its limit for 4,096 cycles.
 - Timing recovery: Mueller-Muller detector over a register mask of pairs,
   with a term from the DFE's first tap and the FFE taps next to the main tap,
   weighted by the decisions, that gives the loop its lock point while the FFE
