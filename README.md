@@ -29,7 +29,10 @@ through `make pnr` and a gate-level replay of a top-level test. The netlist
 leaves reset from X with every output known (`make gate_reset`), but none
 of the three holds yet. Four of the ten units pass `make pnr` with the reset
 timed on the current RTL, and `bgt_apb_regs` passes it on the RTL before the
-POLARITY registers.
+POLARITY registers. The current RTL of `bgt_deskew`, `bgt_agc` and
+`bgt_tx_history` differs from the RTL they were laid out from only by a
+package constant that they do not use, and `bgt_timing` was laid out again
+with the windup clear.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -174,6 +177,8 @@ The figures come from one `make test` run of the current design (seeds of
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
 | A follower at 50 m, +150 ppm, whose pair 1 samples its pulse at +0.80 UI and settled on the negated partner symbols before the polarity rule | OK within 300,000 symbols, no pair qualified while it decides anything but the partner symbols | OK at 147,624 symbols, every pair follows the partner at every rise of the status, 16,000 decisions in DATA with none wrong | `make test` (`closed_eye_sign_50m`) |
 | A follower at 0 m near full scale whose pair 3 takes sparse rail samples in TRAINING (echo above its signal) | OK within 300,000 symbols | OK at 74,290 symbols, 16,000 decisions in DATA with none wrong | `make test` (`sparse_rail_full_scale`) |
+| A follower at 0 m near full scale, partner at +150 ppm, whose loop winds its frequency to FREQ_LIMIT in SILENT step 1 | OK within 300,000 symbols | the windup restart starts SILENT again twice, then the loop locks at 0.0385 code per cycle (the partner needs 0.0384), OK at 127,594 symbols, 16,000 decisions in DATA with none wrong | `make test` (`windup_full_scale`) |
+| Windup restart of a follower whose frequency is held at its clamp in SILENT | exactly WINDUP_HOLD cycles after the frequency stays wound up, SILENT's first step, `I` at 0, the equalizer at its initial values, everything else kept, no restart in software mode, TRAINING or for the leader | as specified, in the cycle the reference model gives (4,096 cycles after the windup began at cycle 4,217), every checked register and coefficient as specified | `make test` (`windup_restart`) |
 | A negated pair (FFE, echo and NEXT of pair 2 negated) | never good, started again FAIL_HOLD cycles after its polarity goes negative | the status stays NOT_OK, the rule fires 63 cycles after the first negative cycle with FAIL_HOLD 64, and every FFE, DFE and gain-trim coefficient of the pair reads its initial value | `make test` (`polarity_negated`) |
 | Isolated rail samples during the OK hold | the good run pauses over each hold-off and is not restarted | OK in the cycle the reference model gives | `make test` (`holdoff_pause`) |
 | Deliberate test bugs of `dv/mutants/mutants.tsv` caught | every row killed or proven equivalent, at most two waived | 28 of 30 killed, rows 7 and 27 proven equivalent with eqy, none waived, in the last clean-clone `.ci/run` | `make mutants` |
@@ -223,12 +228,16 @@ and a worst setup slack of +0.250 ns at the slow corner after 15,211 buffers
 (-5.87 ns with the nets unbuffered), again on the timing loop's frequency
 update. A fifth run mapped all six blocks again from the same RTL and gave
 the same figures: 2,122,252 cells, 46,342 flops, 15,211 buffers and
-+0.250 ns. The sixth run is of the current revision, which adds the
-polarity average, the negated-pair rule and the paused good run and has the
-LMS step rounding restructured: 2,136,873 cells (46,490 flops) and a worst
-setup slack of +0.354 ns at the slow corner after 14,778 buffers (-5.92 ns
-with the nets unbuffered), on the timing loop's frequency update. The table
-below is from this run.
++0.250 ns. The sixth run added the polarity average, the negated-pair rule
+and the paused good run and had the LMS step rounding restructured:
+2,136,873 cells (46,490 flops) and a worst setup slack of +0.354 ns at the
+slow corner after 14,778 buffers (-5.92 ns with the nets unbuffered), on the
+timing loop's frequency update. The seventh run is of the current revision,
+which adds the windup restart: 2,137,191 cells (46,506 flops) and a worst
+setup slack of +0.165 ns at the slow corner after 14,735 buffers (-5.92 ns
+with the nets unbuffered), again on the path from the phase input through
+the status rules into the frequency update, not on the windup compare. The
+table below is from this run.
 
 The timing of `make synth` also checks the release of the synchronized
 reset. The block's `rst_n` port reaches only the asynchronous pins of the
@@ -241,12 +250,13 @@ and removal slack after it, and again after the unit table, once the
 resizer's pre-placement repair has buffered those nets too. The script
 reads only the slow library, so every figure it gives, removal included, is
 at the slow corner, and removal at the fast corner is checked by `make pnr`
-alone. In the sixth run the fanout-16 buffering left the synchronized reset
-as one net to every reset flop, so its worst recovery slack there is
--572.341 ns (removal +579.208 ns), which is the delay of that unbuffered net
-and no figure of the block. After the pre-placement repair (155,108 more
-buffers) the worst recovery slack is +14.157 ns and the worst removal slack
-+1.252 ns, both at the slow corner. The script was also run on a
+alone. In the seventh run the fanout-16 buffering left the synchronized
+reset as one net to every reset flop, so its worst recovery slack there is
+-572.544 ns (removal +579.408 ns), which is the delay of that unbuffered net
+and no figure of the block. After the pre-placement repair (155,219 more
+buffers) the worst recovery slack is +14.141 ns and the worst removal slack
++1.116 ns, both at the slow corner. The sixth run gave +14.157 ns and
++1.252 ns there. The script was also run on a
 netlist of `bgt_agc` behind the synchronizer, mapped by the flow of
 `syn/config.mk` and constrained with the clock, the uncertainty and the
 reset false path of `syn/constraint.sdc`. The wrapper and its SDC were kept
@@ -259,14 +269,14 @@ outside the repository.
 
 | Unit (pair 0 for the per-pair units) | Worst setup slack (ns) | Endpoint |
 |---|---|---|
-| `u_timing` | +0.354 | `tr_reg_freq[30]` |
-| `u_seq` | +1.100 | `g_average[0].u_mse/avg_seq_value[29]` |
+| `u_timing` | +0.165 | `tr_reg_freq[31]` |
+| `u_seq` | +1.100 | `g_average[3].u_mse/avg_seq_value[29]` |
 | `u_ffe` | +1.616 | `u_lms/lms_reg_clamp[1]` |
-| `u_dfe_slicer` | +2.376 | `dfe_dsk_soft[21]` |
-| `u_next_canceller` | +3.695 | `u_bank/cbk_lms_coef[3222]` |
-| `u_echo_canceller` | +3.778 | `u_bank/cbk_lms_coef[1902]` |
-| `u_agc` | +4.873 | `window_peak[2]` |
-| `u_apb_regs` | +4.893 | `u_counter_bank/g_port[7].u_counter/cnt_regs_count[14]` |
+| `u_dfe_slicer` | +2.322 | `dfe_dsk_soft[21]` |
+| `u_next_canceller` | +3.713 | `u_bank/cbk_lms_coef[3222]` |
+| `u_echo_canceller` | +3.796 | `u_bank/cbk_lms_coef[1902]` |
+| `u_agc` | +4.608 | `window_peak[2]` |
+| `u_apb_regs` | +4.833 | `u_counter_bank/g_port[7].u_counter/cnt_regs_count[14]` |
 | `u_tx_history` | +10.307 | `txh_cancel_hist[0]` |
 | `u_phase_input` | +10.308 | `seq_phase[0]` |
 | `u_deskew` | +13.996 | `dsk_pcs_soft[10]` |
@@ -274,9 +284,10 @@ outside the repository.
 The gate-level checks run the six netlists of `make synth` in
 Icarus, with the PDK's cell models at zero delay. The compile of the whole
 design peaks at 16.6 GB, so `GATE_MEMORY_GB` is 20 by default. `make
-gate_reset` passes: from an all-X start every output held its reset value in
-reset and every output bit was known in the 32 cycles after the release
-(compile 316 s, run 395 s, on 8 cores shared with other runs). `make gate_sim`
+gate_reset` passes on the netlists of the seventh run: from an all-X start
+every output held its reset value in reset and every output bit was known in
+the 32 cycles after the release (compile 142 s, run 156 s, on 8 cores shared
+with other runs). `make gate_sim`
 with `smoke` (seed 1, 233 cycles) has not finished on any netlist. On the
 fourth run's netlist the replay had checked about 60 cycles with no mismatch
 when it was stopped, at about 16 s of processor time per cycle. On the fifth
@@ -350,13 +361,16 @@ Each unit runs in a clean folder under `PNR_WORK` (`build/pnr` by default),
 
 The figures below come from `make pnr` on 2 cores per unit of a machine
 shared with other runs, read by `syn/bgt_pnr_report.py`, with the reset
-timed. `bgt_deskew`, `bgt_agc`, `bgt_tx_history` and `bgt_timing` have the
-RTL of the current revision. The `bgt_apb_regs` run was of the revision
+timed. `bgt_timing` has the RTL of the current revision, with the windup
+clear. `bgt_deskew`, `bgt_agc` and `bgt_tx_history` have the RTL of the
+revision before it, which differs only by the package constant WINDUP_HOLD,
+which they do not use. The `bgt_apb_regs` run was of the revision
 before the POLARITY registers (read-only averages and a wider read mux),
 and `bgt_ffe` (which now exports three of its update regressors) and
 `bgt_seq_average` were not run again. `bgt_tx_history`, `bgt_deskew` and `bgt_agc`
-ran in one `make pnr` with `PNR_JOBS=2`, and `bgt_apb_regs` and `bgt_timing`
-each in its own `make pnr` next to it. The detailed routing of
+ran in one `make pnr` with `PNR_JOBS=2`, and `bgt_apb_regs` in its own `make
+pnr` next to it. `bgt_timing` ran alone in `make pnr PNR_UNITS=bgt_timing`,
+next to `make synth` and simulations. The detailed routing of
 `bgt_apb_regs` was stopped by a signal from outside the flow after 113
 minutes, when it had already reached no violation, so the flow command of
 `make pnr` was run again in the unit's folder and went on from the global
@@ -370,7 +384,7 @@ and the run time is the sum of the wall times of the unit's flow steps.
 | `bgt_deskew` | full | 678 | 15,520 | 2.558 | 0.434 | 9.555 | 0.795 | 3.162 | 0.181 | 10.824 | 0.486 | 0 | 0 | 18 min | pass |
 | `bgt_agc` | full | 2,010 | 23,025 | 2.201 | 0.477 | 10.054 | 0.768 | 3.165 | 0.195 | 11.005 | 0.479 | 0 | 0 | 49 min | pass |
 | `bgt_tx_history` | full | 2,124 | 43,491 | 2.397 | 0.455 | 8.461 | 0.928 | 3.098 | 0.187 | 10.379 | 0.534 | 0 | 0 | 22 min | pass |
-| `bgt_timing` | full | 10,593 | 114,037 | 2.376 | 0.466 | 9.085 | 1.003 | 3.173 | 0.206 | 10.642 | 0.556 | 0 | 0 | 113 min | pass |
+| `bgt_timing` | full | 10,591 | 112,928 | 1.836 | 0.463 | 8.211 | 0.894 | 3.151 | 0.210 | 10.274 | 0.537 | 0 | 0 | 49 min | pass |
 | `bgt_apb_regs` | full | 13,152 | 231,987 | 2.158 | 0.459 | 7.113 | 1.503 | 3.031 | 0.185 | 9.852 | 0.768 | 0 | 0 | 145 min | pass |
 | `bgt_echo_canceller` | `TAPS 20` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_next_canceller` | `TAPS 8` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
@@ -378,10 +392,10 @@ and the run time is the sum of the wall times of the unit's flow steps.
 | `bgt_seq_average` | one average | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_dfe_slicer` | `TAPS 5` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 
-The detailed router of `bgt_timing` reported 9,472 violations after its
-first pass and 6,059, 5,604, 313 and 2 after the next four. One violation
-then stayed for six passes and was cleared in the twelfth, with the
-router's default settings.
+The detailed router of `bgt_timing` reported 8,996 violations after its
+first pass, 4,955, 4,780, 422 and 16 after the next four and none after the
+eighth. The repair of two antenna violations that followed was routed again
+from 49 violations to none, with the router's default settings.
 
 The runs that did not finish are listed below with the stage they reached
 and their figures after global routing, which are estimates and not
@@ -449,13 +463,13 @@ routing on its combinational read path.
 | `make gate_sim` has not completed a replay on the netlist of `make synth`. The replay of `smoke` (233 cycles) on the fourth run's netlist had checked about 60 cycles with no mismatch when it was stopped, and on the fifth run's netlist it had passed cycle 150 but not cycle 170 after 2 hours 20 minutes, with its output still buffered. No test with loaded or adapting coefficients has been replayed | run time. Icarus needs 16 s or more of processor time per cycle of the 2.1-million-cell netlist, so `smoke` takes an hour or more after the netlist has loaded, and `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 40 hours. The compile peaks at 16.6 GB, so both gate-level targets need a machine with about 20 GB free |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps. The block matches the reference model bit for bit |
 | The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only, and its start-up times are not compared with the block's in a test |
-| The 1 ns of setup slack before placement that placement and wires need is missed by one path. The sixth `make synth` run meets 16 ns at the slow corner with +0.354 ns (+0.250 ns in the fourth), on the timing loop's frequency update, and every other unit keeps more than 1 ns (sequencer +1.10 ns) | the path runs from the phase input's register through a net of fanout 82 that the fanout-16 buffering leaves as it is (3.97 ns), the sequencer's status rules and the timing mode into the loop's frequency update. Registering the timing mode would add a cycle between the sequencer and the loop, which the specification does not state. The earlier misses (the detector path at -1.29 ns and the gain trim at -0.28 ns) are closed, at +8 ns and +5.6 ns in unit runs. Timing it again after placement and routing needs a layout of the whole block, which has not been made |
+| The 1 ns of setup slack before placement that placement and wires need is missed by one path. The seventh `make synth` run meets 16 ns at the slow corner with +0.165 ns (+0.354 ns in the sixth, +0.250 ns in the fourth), on the timing loop's frequency update, and every other unit keeps more than 1 ns (sequencer +1.10 ns) | the path runs from the phase input's register through a net of fanout 82 that the fanout-16 buffering leaves as it is (3.97 ns), the sequencer's status rules and the timing mode into the loop's frequency update. Registering the timing mode would add a cycle between the sequencer and the loop, which the specification does not state. The earlier misses (the detector path at -1.29 ns and the gain trim at -0.28 ns) are closed, at +8 ns and +5.6 ns in unit runs. Timing it again after placement and routing needs a layout of the whole block, which has not been made |
 | The follower's timing loop responds weakly in DATA, so a step of the partner's clock from -150 to +150 ppm makes it decide wrongly from about 240 cycles after the step and drops the status 2,530 cycles after it (`clock_step_50m`, `phase_wraps` listed) | the detector gives only 14 to 19 units per code in DATA, against about 230 from the tap-term slope that the specification states, because the DFE's first tap takes up the change of the first postcursor that the Mueller-Muller term sees and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that gives a loop time constant of about 2,700 cycles, and in the 550 cycles after the step `I` moves only from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step, so the testbench is not at fault |
 | The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the weak loop response above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from pair 3, which was still converging at OK |
 | The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles, because pair 0 settles near 16.9 dB, below the 18 dB OK threshold. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
 | The start-up study has not run its whole grid with one register set. Its leader half has run with the accepted set at 18 of its 144 points, and its follower half has run in full with the accepted set | time. With the accepted set (MSE gate, 18 dB OK threshold, 8,192-cycle hold) 157 of the 192 followers at 0 and 50 m pass, and none of the 96 at 100 m, which stay in SILENT. Of the others at 0 and 50 m, 14 stay in SILENT (10 of them with the frequency at FREQ_LIMIT), 14 stall in TRAINING step 7 with pairs below the gate (4 with the frequency at FREQ_LIMIT), one stalls in step 3 and 6 enter DATA and make decision errors, at least 4 of them on a pair that decides the negated symbols (below). These figures come from the cycle model before its step timing was mended |
 | The double-precision cycle model of the start-up study (`PortBatch` in `dv/scripts/bgt_lms_model.py`) now takes the timing and gain-loop modes from the step held in the cycle, but no grid has been run with exactly this form | time. With a model that took both modes one cycle early, and then with one that took them as now and also pipelined its averages by one cycle (tried in the block and not taken, below), 76 of the 96 followers at 0 and 50 m near full scale passed in both runs, with 18 outcomes changing both ways because the shared stimulus diverges from the first step change |
-| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair keeps that pair near 6 dB, so it does not reach OK: at 50 m with a pair at +0.78 or +0.79 UI (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2` listed), and at 0 m after a follower start with a pair at +0.51 UI (`closed_eye_restart_0m_leader` listed). In the start-up study 32 of 48 leaders at 0 and 50 m fail, most of them with one pair near 6 dB | decision-directed acquisition from a closed eye falls into the state of least output power. A summed FFE start (tap `P-1` at 1.25) was run in the study and left the same pairs near 6 dB in 27 of the 30 leaders that failed with both starts (see the test plan), so it is not in the design |
+| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair keeps that pair near 6 dB, so it does not reach OK: at 50 m with a pair at +0.78 or +0.79 UI (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2` listed), and at 0 m after a follower start with a pair at +0.51 UI (`closed_eye_restart_0m_leader` listed). In the start-up study 32 of 48 leaders at 0 and 50 m fail, most of them with one pair near 6 dB | decision-directed acquisition from a closed eye falls into the state of least output power. A summed FFE start (tap `P-1` at 1.25) was run in the study and left the same pairs near 6 dB in 27 of the 30 leaders that failed with both starts (see the test plan), so it is not in the design. The echo and NEXT cancellers adapt from a residual that holds the partner's signal in steps 10 to 12, and at shift 8 their misadjustment keeps every pair near 6 to 7 dB while the gain trim and DFE acquire. Shift 10 in those steps passes both 50 m tests and 26 of the 48 study leaders, and with the gain trim adapting in step 11 as well 27, but each stalls `role_change` and the first also `startup_leader_50m` and `role_change_full_scale`, which pass now, so neither is in the design (design review case 55). `closed_eye_restart_0m_leader` failed with every schedule tried |
 | A follower near full scale at 0 m can wind its frequency to FREQ_LIMIT in SILENT step 1 and keep it there, with every pair between 6 and 11 dB and no first OK (`windup_full_scale` listed, seed 628; with seed 528 a pair instead stays near 6 dB at +0.71 UI) | the loop acquires while the FFE adapts on decisions that do not yet follow the partner, and no rule brings `I` back from the clamp |
 | Three reported start-up failures did not show in the testbench: a follower at -150 ppm with a pair at +0.73 UI, a follower at -150 ppm after a leader start at 0 m, and a follower at 50 m with two pairs near +0.72 UI (`closed_eye_sign_50m_minus`, `closed_eye_restart_0m`, `closed_eye_follower_50m` pass). In each run the follower's timing loop moved the named pair off its closed eye within SILENT | the tests keep the reported settings and their first seeds, and they show one draw of the stimulus each |
 | Every APB transfer draws from the testbench's shared random source, so adding a register read to a test changes its stimulus. `closed_eye_sign_50m` shows the negated pair with seed 621 and not with 521 | one seed per test shows one draw of a stimulus-dependent start-up |
@@ -466,13 +480,13 @@ routing on its combinational read path.
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
-| `make pnr` has not finished every unit. `bgt_deskew`, `bgt_agc`, `bgt_tx_history` and `bgt_timing` pass with the reset timed. `bgt_apb_regs` passes with the reset timed on the RTL before the POLARITY registers, and has not been laid out with them. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
+| `make pnr` has not finished every unit. `bgt_timing` passes with the reset timed on the current RTL, and `bgt_deskew`, `bgt_agc` and `bgt_tx_history` on the RTL before it, which differs only by a package constant that they do not use. `bgt_apb_regs` passes with the reset timed on the RTL before the POLARITY registers, and has not been laid out with them. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
 | `bgt_ffe` at 3 taps misses setup by 0.08 ns after global routing in two runs, from the slicer error input (`dfe_ffe_error[19]`) to the tap bank (`u_tap_bank.bank_lms_stored[54]`) | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block. The gain-trim update, which failed in `make synth`, is not among the failing paths. A register on the error inside the FFE would add a cycle to the stated LMS error delay, so it has not been made. Rewrites of the tap product (radix-4 Booth digits, radix-8 digit tables, regressor multiples registered a cycle ahead) and of the update's final adders (carry-select halves) were each synthesized with the unit's flow and left less slack before placement than the present form, and in the present netlist ABC has rebuilt the update's prefix adder on this path into a carry chain along most of the coefficient width. The margin has therefore not been found in the RTL |
 | `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
 | The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
-| Synthesized area is large (2,136,873 cells in the sixth `make synth` run) | no area target is set |
+| Synthesized area is large (2,137,191 cells in the seventh `make synth` run) | no area target is set |
 | The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the port then waits for a maxwait expiry, after the start-up target (review case 46, `phase_leader_100m_80`) |
 | Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed. Writing a result variable in those functions and returning it once would make them count |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
