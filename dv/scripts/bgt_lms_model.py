@@ -716,6 +716,10 @@ IDLE = 0
 IDLE_STEP = 16
 IDLE_CYCLES = 64
 
+# Windup restart of the follower's frequency in SILENT, at 7/8 of 256 * FREQ_LIMIT
+WINDUP_HOLD = 4096
+WINDUP_FRACTION = 224
+
 # Register reset values used by the cycle model
 RESET_REGISTERS = {
     "ffe_main_init": 0x0004_0000,
@@ -808,9 +812,11 @@ def step_tables(schedule):
 class PortBatch:
     """Every pair of a batch of ports, cycle by cycle, with the outside world of the testbench."""
 
-    def __init__(self, points, registers=None, limit_cycles=150000, data_cycles=16384, seed=1, gate_coast=False):
+    def __init__(self, points, registers=None, limit_cycles=150000, data_cycles=16384, seed=1, gate_coast=False,
+                 windup_restart=True):
         self.points = points
         self.gate_coast = gate_coast
+        self.windup_restart = windup_restart
         self.regs = dict(RESET_REGISTERS)
         self.regs.update(registers or {})
         self.limit_cycles = limit_cycles
@@ -959,6 +965,9 @@ class PortBatch:
         self.minwait = np.zeros(batch, dtype=np.int64)
         self.maxwait = np.zeros(batch, dtype=np.int64)
         self.maxwait_expiries = np.zeros(batch, dtype=np.int64)
+        self.windup_run = np.zeros(batch, dtype=np.int64)
+        self.windup_restarts = np.zeros(batch, dtype=np.int64)
+        self.windup_first = np.full(batch, -1, dtype=np.int64)
 
         # PHY control of both ends, which leave IDLE after IDLE_CYCLES
         self.dut_state = np.full(batch, IDLE, dtype=np.int64)
@@ -1256,9 +1265,21 @@ class PortBatch:
         self.maxwait = np.where(reset_maxwait | expires, 0, self.maxwait + 1)
         self.maxwait_expiries += expires
 
-        # Schedule: a phase change or an expiry restarts it, otherwise a step may end
+        # Windup rule on the frequency held in this cycle, for the follower in SILENT
+        # Without the restart the rule only notes the first cycle in which it would fire.
+        windup_acts = ~self.role_leader & (self.phase == SILENT)
+        wound = np.abs(self.freq) > WINDUP_FRACTION * regs["freq_limit"]
+        windup = windup_acts & wound & (self.windup_run + 1 >= WINDUP_HOLD)
+        self.windup_first = np.where(windup & (self.windup_first < 0), cycle, self.windup_first)
+        if not self.windup_restart:
+            windup[:] = False
+        self.windup_restarts += windup
+
+        # Schedule: a phase change, an expiry or a windup restarts it, otherwise a step may end
         changed = self.phase != self.last_phase
-        restart = changed | expires
+        restart = changed | expires | windup
+        self.windup_run = np.where(~windup_acts | restart, 0,
+                                   np.where(wound, np.minimum(self.windup_run + 1, RUN_MAX), 0))
         first = self.first_steps[self.role_leader.astype(int), self.phase]
         self.step = np.where(restart, first, np.where(step_ends, (step + 1) % 16, step))
         self.step_timer = np.where(restart | step_ends, 0, np.minimum(self.step_timer + 1, 2 ** 16 - 1))
@@ -1267,21 +1288,25 @@ class PortBatch:
         self.good_run = np.where(restart[:, None], 0, self.good_run)
         self.fail_run = np.where(restart[:, None], 0, self.fail_run)
         self.negated_run = np.where(restart[:, None], 0, self.negated_run)
-        fresh = (changed & searching) | expires
+        fresh = (changed & searching) | expires | windup
         self.mse = np.where(fresh[:, None], AVERAGE_MAX, self.mse)
         self.signal = np.where(fresh[:, None], 0.0, self.signal)
         self.residual = np.where(fresh[:, None], 0.0, self.residual)
         self.polarity = np.where(fresh[:, None], 0.0, self.polarity)
-        forced = expires | (changed & ~self.role_leader & (self.phase == TRAINING))
+        forced = expires | windup | (changed & ~self.role_leader & (self.phase == TRAINING))
         self.status &= ~forced
         rises &= ~forced
         reinit = expires & (self.phase == TRAINING)
         if reinit.any():
             self.reinitialize(reinit, ~self.role_leader)
-        self.last_phase = self.phase.copy()
-        return failing, rises
 
-    def timing(self, cycle, step, lanes, held_off, failing, gated, training, taps_before):
+        # A windup restart starts the equalizer of every pair afresh and keeps the cancellers
+        if windup.any():
+            self.reinitialize_equalizer(np.repeat(windup[:, None], PAIRS, axis=1))
+        self.last_phase = self.phase.copy()
+        return failing, rises, windup
+
+    def timing(self, cycle, step, lanes, held_off, failing, gated, training, taps_before, windup):
         """Detector, two pipeline registers, second-order loop and the slewed phase command."""
         regs = self.regs
         pairs = self.timing_pairs
@@ -1334,6 +1359,10 @@ class PortBatch:
         held_phi = self.phi
         self.freq = np.where(moving, new_freq, self.freq)
         self.phi = (self.phi + phase_step) % PHASES
+
+        # Clear the frequency and both detector registers at a windup restart, after the clamp count
+        self.freq = np.where(windup, 0.0, self.freq)
+        self.detector[:, windup] = 0.0
 
         # Command slews one code toward the integer phase held in this cycle
         distance = (np.floor(held_phi).astype(np.int64) - self.command) % PHASES
@@ -1429,8 +1458,8 @@ class PortBatch:
                 gated = self.gated(step)
                 self.adapt(cycle, lanes, held_off, self.steps["mask"][step], self.steps["mu"][step],
                            self.steps["residual"][step].astype(bool), gated)
-                failing, rises = self.sequence(cycle, lanes, held_off, training)
-                self.timing(cycle, step, lanes, held_off, failing, gated, training, taps_before)
+                failing, rises, windup = self.sequence(cycle, lanes, held_off, training)
+                self.timing(cycle, step, lanes, held_off, failing, gated, training, taps_before, windup)
                 self.record(cycle, lanes, rises)
             else:
                 self.last_phase = self.phase.copy()
@@ -1494,6 +1523,11 @@ class PortBatch:
                 "gate_coasts": int(self.gate_coasts[b]),
                 "negative_qualified": bool(self.negative_qualified[b]),
                 "negated_restarts": int(self.negated_restarts[b]),
+                "windup_restarts": int(self.windup_restarts[b]),
+                "windup_first": int(self.windup_first[b]),
+                "freq_clamps": int(self.freq_clamps[b]),
+                "maxwait_expiries": int(self.maxwait_expiries[b]),
+                "training_entry": int(self.training_entry[b]),
                 "ok_polarity": float(self.ok_polarity[b]),
             })
         return out
@@ -1564,7 +1598,8 @@ def run_specs(job):
                                 partner_delay=LEADER_PARTNER_DELAY[spec["length"]] if leader else FOLLOWER_PARTNER_DELAY,
                                 label=spec_label(spec)))
     port = PortBatch(points, registers, limit_cycles=args.limit_cycles, data_cycles=args.data_cycles,
-                     seed=args.seed + number, gate_coast=args.gate_coast)
+                     seed=args.seed + number, gate_coast=args.gate_coast,
+                     windup_restart=not args.no_windup_restart)
 
     def log(text):
         print(f"batch {number}: {text}", flush=True)
@@ -1662,6 +1697,8 @@ def main():
     parser.add_argument("--gate-coast", action="store_true",
                         help="in a step with GATE set, also coast TRACK while every counted timing pair is failing "
                              "or has its MSE at or above MSE_GATE")
+    parser.add_argument("--no-windup-restart", action="store_true",
+                        help="leave out the windup restart, to compare a grid with and without it")
     parser.add_argument("--points", help="explicit points ROLE:LENGTH:LEVEL:PPM:SEED:PHASE, comma separated")
     parser.add_argument("--out", help="also write the records to this file")
     args = parser.parse_args()
@@ -1700,6 +1737,11 @@ def main():
           f"thresholds with A_pol below zero", flush=True)
     for record in negative:
         print(f"bgt_lms_model:   {spec_label(record)}", flush=True)
+    wound = [record for record in records if record["windup_first"] >= 0]
+    print(f"bgt_lms_model: {len(wound)} of {len(records)} points met the windup rule in SILENT", flush=True)
+    for record in wound:
+        print(f"bgt_lms_model:   {spec_label(record)}: first at cycle {record['windup_first']}, "
+              f"{record['windup_restarts']} restarts", flush=True)
     failed = sum(not passes(record, limit_symbols) for record in records)
     print(f"bgt_lms_model: {len(records) - failed} of {len(records)} points pass", flush=True)
     return 0
