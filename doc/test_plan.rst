@@ -565,12 +565,22 @@ fired, and ``ok_polarity``, the lowest ``A_pol`` of the counted pairs
 at the OK that the start-up time is taken at. The study prints the points with
 ``negative_qualified`` set after its summary.
 
+The model applies the windup restart of the follower in SILENT as the
+specification gives it. The records give ``windup_restarts`` and
+``windup_first``, the cycle in which the rule first fired, and the study
+prints the points that met the rule. ``--no-windup-restart`` leaves the rule
+out and records only the cycle in which it would first have fired, for a
+comparison.
+
 The model differs from the block in these points:
 
 * A drop of the status in DATA ends the measurement of that start-up, where
   the testbench takes the port back through IDLE.
-* There is no deskew, no overloaded rule and no coefficient or register
-  access.
+* There is no deskew, no overloaded rule, no software mode, no FREEZE and no
+  coefficient or register access.
+* A follower that is still in SILENT after 32,768 cycles
+  (``SILENT_ALLOWANCE``) is stopped and counts as failing, although the
+  start-up target would allow it up to 150,000 cycles.
 * The stimulus comes from NumPy's generator, so a start-up of the model
   follows the same statistics as the testbench but not its symbols and noise.
 
@@ -1136,6 +1146,45 @@ except ``role_change``, whose pair 0 reaches 16.5 dB at the limit, and
 run that wrote the reset words at cycle 1,000 passed ``role_change``,
 ``role_change_full_scale`` and ``startup_leader_50m``. Neither change is in
 the design, because each makes a passing test fail.
+
+The followers at 0 and 50 m were run with and without the windup restart
+(``STUDY_ARGS="--roles follower --lengths 0,50 --phases 4 --batch 1 --jobs
+3"``, and ``--no-windup-restart``). One point runs per batch, because the
+points of a batch share one random stream and a restart in one point would
+change the stimulus of the others. Both runs pass 80 of 96.
+
+.. list-table:: Followers at 0 and 50 m with the windup restart, passing start-ups of 12 per row
+   :header-rows: 1
+
+   * - Length and level
+     - +150 ppm
+     - -150 ppm
+   * - 0 m, nominal
+     - 12
+     - 11
+   * - 0 m, near full scale
+     - 11
+     - 12
+   * - 50 m, nominal
+     - 9
+     - 11
+   * - 50 m, near full scale
+     - 8
+     - 6
+
+The rule fired at four points, all at 50 m near full scale (+150 ppm seed 2
+phase 0 and seed 3 phase 0, -150 ppm seed 3 phases 0 and 32). Without it each
+of them stays in SILENT step 2 with ``I`` at the clamp (at +0.0625 code per
+cycle also at -150 ppm). With it they restart once or twice, and the 32,768
+cycles that the model allows in SILENT end before any of them qualifies. Run
+again with 98,304 cycles allowed in SILENT (a build-folder copy of the
+script, not a make target), three of the four pass with the rule and none
+without it, and the fourth reaches TRAINING and stalls in step 7. The other
+92 points are alike in both runs. Of the other failures, five stall in
+TRAINING step 7, one of them with ``I`` at the clamp, where the rule does
+not act, six stay in SILENT step 2 with a pair just short of MSE_OK_TRAINING
+or with negated-pair restarts (four of them pass with 98,304 cycles, the rule
+never firing), and one makes 10 decision errors in DATA.
 
 Inverted pairs
 ~~~~~~~~~~~~~~
