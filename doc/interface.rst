@@ -552,13 +552,13 @@ reset schedule:
      - 0x0000_00E7
    * - 10
      - 0x0010_1103
-     - 0x0000_0108
+     - 0x0000_014A
    * - 11
-     - 0x0008_0163
-     - 0x0000_0108
+     - 0x0020_0173
+     - 0x0080_0108
    * - 12
      - 0x0020_011B
-     - 0x0084_1508
+     - 0x0084_154A
    * - 13
      - 0x0020_001F
      - 0x0094_9D29

@@ -1195,21 +1195,21 @@ gain trim.
    * - 10
      - leader TRAINING
      - echo, NEXT from the residual
-     - 8, 8
+     - 10, 10
      - hold
      - EXIT_FAR_END
      - 16
    * - 11
      - leader TRAINING
-     - gain loop down only, echo, NEXT from the residual
-     - 8, 8
+     - gain loop down only, gain trim, and echo, NEXT from the residual
+     - 8, 8, -, -, 8
      - hold
      -
-     - 8
+     - 32
    * - 12
      - leader TRAINING
      - DFE, gain trim, and echo, NEXT from the residual
-     - 8, 8, 5, 8, 8
+     - 10, 10, 5, 8, 8
      - hold
      -
      - 32
@@ -1263,13 +1263,20 @@ negated pair from qualifying and starts its equalizer again, and the windup
 restart starts the follower's acquisition again when such a start drags its
 frequency to the limit.
 
-In step 12 the echo and NEXT cancellers keep adapting from the residual while
-the gain trim and DFE acquire, so that they follow the change of the FFE
-output that the gain trim makes. The FFE is held in step 12 and starts in step
-13. The cancellers' time constant at shift 8 is
-shorter than the gain trim's at shift 8, because the residual error is larger
-than the slicer error during acquisition. The estimates are not scaled with the
-gain trim.
+From step 10 on, the partner's signal is in the residual from which the
+leader's echo and NEXT cancellers adapt, and it leaves a misadjustment noise in
+their estimates that grows with their step. At shift 8 that noise held the
+slicer SNR of every pair near 6 to 7 dB through step 12 in the start-up study,
+so the gain trim and DFE acquired on decisions that did not follow the partner,
+and a pair that started from a closed eye then fell into the state of least
+output power in step 13. Steps 10 and 12 therefore adapt the cancellers at
+shift 10. The estimates are not scaled with the gain trim, so a change of the
+gain trim changes the echo left at the canceller sum, and at shift 10 the
+cancellers follow it slowly. The gain trim therefore starts to acquire in
+step 11, with the gain loop's down steps and with the cancellers at shift 8,
+so that most of its change comes while the cancellers follow it quickly, and
+step 12 adapts the DFE with the cancellers at shift 10. The FFE is held in steps 11 and 12 and starts in step
+13.
 
 The status registers reset to MSE_OK_TRAINING = MSE_OK_PAM5 = 0x0008_2000
 (about 18 dB) and OK_HOLD = 8,192 cycles, and MSE_GATE to 0x0020_4D5C (about
