@@ -583,13 +583,16 @@ known failure here, and it covers no case.
        output power in step 13 (``closed_eye_leader_50m``,
        ``closed_eye_leader_50m_afe2``).
      - high
-     - Not taken. Shift 10 in steps 10 to 12 raises the leaders at 0 and
-       50 m that pass in the start-up study from 16 to 26 of 48, and it
-       passes both tests above, but it stalls ``startup_leader_50m``,
-       ``role_change`` and ``role_change_full_scale``, which pass at shift 8,
-       each with one pair near 6 dB or below 18 dB at the limit. Adapting the
-       gain trim in step 11 as well (27 of 48) leaves ``role_change``
-       stalled. A fix must not create a new failure, so the specification is
-       unchanged.
-     - The start-up study (test plan, Start-up study). The two tests above
-       stay listed known failures.
+     - Steps 10 and 12 adapt the cancellers at shift 10. Step 11, now 32
+       units long, adapts the gain trim at shift 8 with the cancellers at
+       shift 8, so that most of the gain trim's change comes before the
+       cancellers slow down. In the start-up study 31 of 48 leaders at 0 and
+       50 m pass, against 16 of 48 before. Shift 10 in steps 10 to 12 alone
+       (26 of 48) stalled ``startup_leader_50m``, ``role_change`` and
+       ``role_change_full_scale``, and the gain trim in a 16-unit step 11
+       (27 of 48) stalled ``role_change``, so neither was taken.
+     - ``closed_eye_leader_50m`` and ``closed_eye_leader_50m_afe2`` reach
+       DATA, and every leader test that passed before still passes. The
+       start-up study (test plan, Start-up study).
+       ``closed_eye_restart_0m_leader`` is still a listed known failure, so
+       the case is not covered at 0 m after a follower start.

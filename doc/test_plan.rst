@@ -1093,47 +1093,59 @@ again with the changed model.
 The full grid of 432 start-ups has not been run with one register set. The
 leader half has been run only at the points of the tables above.
 
-The leaders at 0 and 50 m were run again with the current model, the reset
-registers and two changes of the canceller shifts in the echo-training steps
-(``STUDY_ARGS="--roles leader --lengths 0,50 --phases 4 --batch 24 --jobs
-2"``, with ``--step`` giving the changed words). "Shift 10" adapts echo and
-NEXT at shift 10 in steps 10 to 12 (STEP_SHIFT 0x0000_014A, 0x0000_014A and
-0x0084_154A). "Shift 10, gain trim in step 11" also adapts the gain trim at
-shift 8 in step 11 for 16 units (STEP_CTRL[11] 0x0010_0173, STEP_SHIFT[11]
-0x0080_0108).
+The leaders at 0 and 50 m were run with the current model and four
+schedules of the echo-training steps (``STUDY_ARGS="--roles leader --lengths
+0,50 --phases 4 --batch 24 --jobs 2"``, with ``--step`` giving the words
+that differ from the reset schedule). "Shift 8" is the earlier schedule, with
+echo and NEXT at shift 8 in steps 10 to 12 and step 11 at 8 units without the
+gain trim (STEP_CTRL[11] 0x0008_0163, STEP_SHIFT 0x0000_0108, 0x0000_0108 and
+0x0084_1508). "Shift 10" adapts them at shift 10 in steps 10 to 12. "Gain trim
+in step 11, 16 units" and the reset schedule both adapt the cancellers at
+shift 10 in steps 10 and 12 and at shift 8 in step 11, and also the gain trim
+at shift 8 in step 11, which lasts 16 units in the first (STEP_CTRL[11]
+0x0010_0173) and 32 units in the reset schedule (0x0020_0173).
 
 .. list-table:: Leaders at 0 and 50 m, passing start-ups of 12 per row
    :header-rows: 1
 
    * - Length and level
-     - Reset schedule
+     - Shift 8
      - Shift 10
-     - Shift 10, gain trim in step 11
+     - Gain trim in step 11, 16 units
+     - Reset schedule
    * - 0 m, nominal
      - 7
      - 8
+     - 9
      - 9
    * - 0 m, near full scale
      - 6
      - 11
      - 10
+     - 11
    * - 50 m, nominal
      - 2
      - 0
      - 1
+     - 2
    * - 50 m, near full scale
      - 1
      - 7
      - 7
+     - 9
    * - All
      - 16 of 48
      - 26 of 48
      - 27 of 48
+     - 31 of 48
 
 Every failing leader has a pair near 6 dB or one that settles below the OK
-threshold. The same words were written into the block by ``+SIDE_REGS`` (at
-cycle 40, and at cycle 1,000 for ``role_change``, where the test itself
-accesses APB at cycle 40) in runs of the leader tests. With shift 10,
+threshold. At 100 m (``--lengths 100 --jobs 1``) the shift 8 schedule passes
+none of the 24 leaders and the reset schedule 2, both near full scale. The
+same words were written into the block, before the reset
+schedule changed, by ``+SIDE_REGS`` (at cycle 40, and at cycle 1,000 for
+``role_change``, where the test itself accesses APB at cycle 40) in runs of
+the leader tests. With shift 10,
 ``closed_eye_leader_50m`` and ``closed_eye_leader_50m_afe2`` pass, but
 ``startup_leader_50m`` (pair 0 near 6.3 dB), ``role_change`` (pair 0 at
 15.8 dB at the limit) and ``role_change_full_scale`` (pair 3 near 6 dB) no
@@ -1143,9 +1155,11 @@ run passes (``startup_leader_0m``, ``startup_leader_50m``,
 ``startup_snr_0m``, ``role_change_full_scale`` and both closed-eye tests)
 except ``role_change``, whose pair 0 reaches 16.5 dB at the limit, and
 ``closed_eye_restart_0m_leader`` fails with every schedule tried. A control
-run that wrote the reset words at cycle 1,000 passed ``role_change``,
-``role_change_full_scale`` and ``startup_leader_50m``. Neither change is in
-the design, because each makes a passing test fail.
+run that wrote the shift 8 words at cycle 1,000 passed ``role_change``,
+``role_change_full_scale`` and ``startup_leader_50m``. Neither of these two
+changes is in the design, because each makes a passing test fail. With the
+32-unit step 11 of the reset schedule every one of those leader tests passes,
+``role_change`` included, and ``closed_eye_restart_0m_leader`` still fails.
 
 The followers at 0 and 50 m were run with and without the windup restart
 (``STUDY_ARGS="--roles follower --lengths 0,50 --phases 4 --batch 1 --jobs
