@@ -583,14 +583,17 @@ known failure here, and it covers no case.
        output power in step 13 (``closed_eye_leader_50m``,
        ``closed_eye_leader_50m_afe2``).
      - high
-     - Steps 10 and 12 adapt the cancellers at shift 10. Step 11, now 32
+     - Steps 10 and 12 adapt the cancellers at shift 10. Step 11, now 64
        units long, adapts the gain trim at shift 8 with the cancellers at
        shift 8, so that most of the gain trim's change comes before the
-       cancellers slow down. In the start-up study 31 of 48 leaders at 0 and
+       cancellers slow down. In the start-up study 29 of 48 leaders at 0 and
        50 m pass, against 16 of 48 before. Shift 10 in steps 10 to 12 alone
        (26 of 48) stalled ``startup_leader_50m``, ``role_change`` and
-       ``role_change_full_scale``, and the gain trim in a 16-unit step 11
-       (27 of 48) stalled ``role_change``, so neither was taken.
+       ``role_change_full_scale``. The gain trim in a step 11 of 16 units
+       (27 of 48) stalled ``role_change``, and of 32 units (31 of 48) it
+       stalled ``role_change``, which halves every step, and left
+       ``startup_snr_0m`` without a settled reference, so neither was
+       taken.
      - ``closed_eye_leader_50m`` and ``closed_eye_leader_50m_afe2`` reach
        DATA, and every leader test that passed before still passes. The
        start-up study (test plan, Start-up study).

@@ -554,7 +554,7 @@ reset schedule:
      - 0x0010_1103
      - 0x0000_014A
    * - 11
-     - 0x0020_0173
+     - 0x0040_0173
      - 0x0080_0108
    * - 12
      - 0x0020_011B

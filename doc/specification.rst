@@ -1205,7 +1205,7 @@ gain trim.
      - 8, 8, -, -, 8
      - hold
      -
-     - 32
+     - 64
    * - 12
      - leader TRAINING
      - DFE, gain trim, and echo, NEXT from the residual

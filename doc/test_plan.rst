@@ -1099,11 +1099,11 @@ schedules of the echo-training steps (``STUDY_ARGS="--roles leader --lengths
 that differ from the reset schedule). "Shift 8" is the earlier schedule, with
 echo and NEXT at shift 8 in steps 10 to 12 and step 11 at 8 units without the
 gain trim (STEP_CTRL[11] 0x0008_0163, STEP_SHIFT 0x0000_0108, 0x0000_0108 and
-0x0084_1508). "Shift 10" adapts them at shift 10 in steps 10 to 12. "Gain trim
-in step 11, 16 units" and the reset schedule both adapt the cancellers at
-shift 10 in steps 10 and 12 and at shift 8 in step 11, and also the gain trim
-at shift 8 in step 11, which lasts 16 units in the first (STEP_CTRL[11]
-0x0010_0173) and 32 units in the reset schedule (0x0020_0173).
+0x0084_1508). "Shift 10" adapts them at shift 10 in steps 10 to 12. The other
+three, the reset schedule among them, adapt the cancellers at shift 10 in
+steps 10 and 12 and at shift 8 in step 11, and also the gain trim at shift 8
+in step 11, which lasts 16, 32 or 64 units (STEP_CTRL[11] 0x0010_0173,
+0x0020_0173 or 0x0040_0173, the last in the reset schedule).
 
 .. list-table:: Leaders at 0 and 50 m, passing start-ups of 12 per row
    :header-rows: 1
@@ -1112,10 +1112,12 @@ at shift 8 in step 11, which lasts 16 units in the first (STEP_CTRL[11]
      - Shift 8
      - Shift 10
      - Gain trim in step 11, 16 units
-     - Reset schedule
+     - 32 units
+     - 64 units (reset schedule)
    * - 0 m, nominal
      - 7
      - 8
+     - 9
      - 9
      - 9
    * - 0 m, near full scale
@@ -1123,25 +1125,30 @@ at shift 8 in step 11, which lasts 16 units in the first (STEP_CTRL[11]
      - 11
      - 10
      - 11
+     - 10
    * - 50 m, nominal
      - 2
      - 0
      - 1
      - 2
+     - 3
    * - 50 m, near full scale
      - 1
      - 7
      - 7
      - 9
+     - 7
    * - All
      - 16 of 48
      - 26 of 48
      - 27 of 48
      - 31 of 48
+     - 29 of 48
 
 Every failing leader has a pair near 6 dB or one that settles below the OK
 threshold. At 100 m (``--lengths 100 --jobs 1``) the shift 8 schedule passes
-none of the 24 leaders and the reset schedule 2, both near full scale. The
+none of the 24 leaders, the 32-unit step 11 passes 2 near full scale and the
+reset schedule RESULT100. The
 same words were written into the block, before the reset
 schedule changed, by ``+SIDE_REGS`` (at cycle 40, and at cycle 1,000 for
 ``role_change``, where the test itself accesses APB at cycle 40) in runs of
@@ -1158,8 +1165,15 @@ except ``role_change``, whose pair 0 reaches 16.5 dB at the limit, and
 run that wrote the shift 8 words at cycle 1,000 passed ``role_change``,
 ``role_change_full_scale`` and ``startup_leader_50m``. Neither of these two
 changes is in the design, because each makes a passing test fail. With the
-32-unit step 11 of the reset schedule every one of those leader tests passes,
-``role_change`` included, and ``closed_eye_restart_0m_leader`` still fails.
+32-unit step 11 written at cycle 1,000, every one of those leader tests
+passed, but that write undid the halving of every step that ``role_change``
+makes at its start. With 32 units as the reset value, ``role_change`` (which
+then runs step 11 for 16 units) stalls as above, and ``startup_snr_0m`` fails
+because the LMS model's leader run has not settled on pair 3 (drift 0.174 dB
+against a limit of 0.153 dB), with the block within 0.21 dB of it. The
+64-unit step 11 of the reset schedule was built into the block and passes
+every leader test that passed before and both closed-eye tests at 50 m.
+``closed_eye_restart_0m_leader`` fails with every schedule tried.
 
 The followers at 0 and 50 m were run with and without the windup restart
 (``STUDY_ARGS="--roles follower --lengths 0,50 --phases 4 --batch 1 --jobs

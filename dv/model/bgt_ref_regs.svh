@@ -76,7 +76,7 @@ localparam int unsigned STEP_CTRL_RESET[SCHED_STEPS] = '{
     'h0010_0020,
     'h0020_0103,
     'h0010_1103,
-    'h0020_0173,
+    'h0040_0173,
     'h0020_011B,
     'h0020_001F,
     'h0000_201F,
