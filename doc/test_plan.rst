@@ -444,14 +444,18 @@ every pair that failed.
    * - ``closed_eye_leader_50m``
      - leader, 50 m, 85.3 LSB per level, AFE delay 3, pair 0 at +0.78 UI,
        pairs 1 to 3 drawn (+0.25, -0.08, +0.05 UI), test seed 523
-     - the closed-eye stall of the leader. Pair 0 stays near 6.0 dB, pairs 1
-       to 3 reach 37.5, 40.0 and 36.8 dB, and no OK comes within 154,096
-       cycles
+     - the closed-eye stall of the leader. With the earlier schedule (echo
+       and NEXT at shift 8 in steps 10 to 12) pair 0 stayed near 6.0 dB,
+       pairs 1 to 3 reached 37.5, 40.0 and 36.8 dB, and no OK came within
+       154,096 cycles. With the reset schedule OK comes at 113,604 symbols,
+       pair 0 is at 31.8 dB in DATA and none of 16,000 decisions is wrong
    * - ``closed_eye_leader_50m_afe2``
      - leader, 50 m, 71.5 LSB per level, AFE delay 2, pair 1 at +0.79 UI,
        pairs 0, 2 and 3 drawn (0.00, -0.06, -0.13 UI), test seed 524
-     - the same stall on pair 1 at 6.0 dB, with pairs 0, 2 and 3 at 41.6,
-       41.5 and 40.5 dB
+     - the same stall with the earlier schedule, on pair 1 at 6.0 dB, with
+       pairs 0, 2 and 3 at 41.6, 41.5 and 40.5 dB. With the reset schedule
+       OK comes at 107,996 symbols, pair 1 is at 31.1 dB in DATA and none of
+       16,000 decisions is wrong
    * - ``closed_eye_restart_0m``
      - 0 m, 79.2 LSB per level (drawn), AFE delay 3, phases +0.12, +0.03,
        +0.25 and +0.19 UI (pair 2 at the edge of the leader's range, the
@@ -505,10 +509,11 @@ every pair that failed.
        74,290 symbols, and none of 16,000 decisions in DATA is wrong
 
 Six of the nine tests showed the reported failure on the design before the
-polarity rule, the paused good run and the windup restart. With them
-``closed_eye_sign_50m``, ``sparse_rail_full_scale`` and
-``windup_full_scale`` pass, and the other three are listed in
-``known_failures.txt``. Two of them needed another stimulus seed
+polarity rule, the paused good run, the windup restart and the leader's
+schedule change. With them ``closed_eye_sign_50m``,
+``sparse_rail_full_scale``, ``windup_full_scale``, ``closed_eye_leader_50m``
+and ``closed_eye_leader_50m_afe2`` pass, and ``closed_eye_restart_0m_leader``
+is listed in ``known_failures.txt``. Two of them needed another stimulus seed
 than the first one tried (621 instead of 521, 628 instead of 528), and the
 table gives what the first seed showed. In the three that pass, the follower's
 loop moved the named pair away from its closed eye within the first steps of
@@ -1147,8 +1152,8 @@ in step 11, which lasts 16, 32 or 64 units (STEP_CTRL[11] 0x0010_0173,
 
 Every failing leader has a pair near 6 dB or one that settles below the OK
 threshold. At 100 m (``--lengths 100 --jobs 1``) the shift 8 schedule passes
-none of the 24 leaders, the 32-unit step 11 passes 2 near full scale and the
-reset schedule RESULT100. The
+none of the 24 leaders, and the 32-unit and the 64-unit step 11 pass 2 each,
+both near full scale. The
 same words were written into the block, before the reset
 schedule changed, by ``+SIDE_REGS`` (at cycle 40, and at cycle 1,000 for
 ``role_change``, where the test itself accesses APB at cycle 40) in runs of

@@ -18,9 +18,10 @@ near full scale and after a replug, and the loop-timed follower at 0 m and at
 symbols no longer qualifies and is started again. The follower's equalizer can
 still stall in TRAINING for some stimuli, a step of the partner's clock in DATA
 loses lock, and a pair whose arrival phase puts two nearly equal samples at its
-pulse peak can stay near 6 dB, so that the leader does not start up at such
-phases at 50 m and at 0 m after a follower start, and neither role starts up
-at 100 m (see [Known issues](#known-issues)). A follower whose frequency stays
+pulse peak can stay near 6 dB, so that the leader does not start up at some
+such phases at 0 and 50 m (in 19 of 48 leaders of the start-up study, and at
+0 m after a follower start), and neither role starts up at 100 m (see
+[Known issues](#known-issues)). A follower whose frequency stays
 near its limit in SILENT starts its acquisition again, so the follower near
 full scale at 0 m that wound its frequency up now starts up.
 
@@ -159,24 +160,25 @@ The figures come from one `make test` run of the current design (seeds of
 | Steady-state slicer SNR after a start-up from reset through the follower schedule of the LMS model, against that model, 0 m | within 0.5 dB | -0.43 to +0.12 dB (38.15 to 38.70 dB against 38.39 to 38.82 dB) | `make test` (`adapt_lms_0m`) |
 | The same at 50 m | within 0.5 dB | -0.72 to +0.21 dB, model not settled on pair 0 (missed, see known issues) | `make test` (`adapt_lms_50m`) |
 | The same at 100 m | within 0.5 dB | -8.65 to -0.15 dB, pairs 0 and 2 at 12.5 and 14.9 dB against 21.1 dB (missed) | `make test` (`adapt_lms_100m`) |
-| Steady-state slicer SNR after a leader start-up, against the leader run of the LMS model over the same window after DATA, 0 m | within 0.5 dB | -0.07 to +0.30 dB (38.52 to 39.28 dB against 38.55 to 39.05 dB) | `make test` (`startup_snr_0m`) |
-| The same at 50 m | within 0.5 dB | -1.48 to +0.87 dB, model not settled on pair 3 (missed) | `make test` (`startup_snr_50m`) |
+| Steady-state slicer SNR after a leader start-up, against the leader run of the LMS model over the same window after DATA, 0 m | within 0.5 dB | -0.16 to +0.14 dB (38.50 to 39.16 dB against 38.65 to 39.07 dB) | `make test` (`startup_snr_0m`) |
+| The same at 50 m | within 0.5 dB | -0.14 to +1.48 dB, model not settled on pair 3 (missed) | `make test` (`startup_snr_50m`) |
 | The same at 100 m | within 0.5 dB | not measured, because neither the block nor the model reaches DATA (pair 0 near 7.2 dB in both) | `make test` (`startup_snr_100m`) |
 | PAM5 SER at 100 m, noise set for a floating-point SER of 1e-4 to 1e-3 | within 1.5 times the model | 147 errors in 320,000 decisions (4.59e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 1.11, short run | `make test` (`ser_100m`) |
 | PAM5 SER at 100 m over 10**6 symbols per pair, the same | within 1.5 times the model | 1,632 errors in 4,000,000 decisions (4.08e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 0.99 | `make -C dv long` (`ser_100m`) |
-| Loc_rcvr_status OK after training start, leader at 0 m | at most 300,000 symbols | 89,438 symbols, then 16,000 decisions in DATA with none wrong | `make test` (`startup_leader_0m`) |
-| The same, leader at 50 m | at most 300,000 symbols | 144,764 symbols, then 16,000 decisions in DATA with none wrong | `make test` (`startup_leader_50m`) |
-| The same, leader at 0 m near full scale, with the gain trim starting at half, and after a replug | at most 300,000 symbols | 93,350, 89,780 and 86,602 symbols, none wrong in DATA | `make test` (`full_scale_startup_leader`, `startup_half_gain`, `replug_retrain`) |
+| Loc_rcvr_status OK after training start, leader at 0 m | at most 300,000 symbols | 106,650 symbols, then 16,000 decisions in DATA with none wrong | `make test` (`startup_leader_0m`) |
+| The same, leader at 50 m | at most 300,000 symbols | 131,728 symbols, then 16,000 decisions in DATA with none wrong | `make test` (`startup_leader_50m`) |
+| The same, leader at 0 m near full scale, with the gain trim starting at half, and after a replug | at most 300,000 symbols | 106,640, 107,158 and 107,570 symbols, none wrong in DATA | `make test` (`full_scale_startup_leader`, `startup_half_gain`, `replug_retrain`) |
 | The same, loop-timed follower at 50 m, partner at -150 ppm | at most 300,000 symbols | 86,932 symbols (the second OK 57,958 symbols after the follower entered TRAINING), then 16,000 decisions in DATA with none wrong, 5 forward and 19 backward wraps absorbed | `make test` (`startup_follower_50m`) |
 | The same, follower at 0 m at the nominal level and near full scale, partner at +150 ppm | at most 300,000 symbols | 73,522 and 72,618 symbols (the second OK 45,070 symbols after TRAINING in both), none wrong in 16,000 decisions of DATA | `make test` (`startup_follower_0m`, `full_scale_startup_follower`) |
 | Phase wraps of the loop-timed follower at 0 m near full scale, partner at +150 ppm, then a new start at -150 ppm | every wrap absorbed, slip counters equal to the wraps | 3 forward and 3 backward wraps, each between two cycles, 80,000 decisions per run and 592 around each wrap with none wrong, CNT_SLIP equal to the wraps of the port and the interpolator | `make test` (`phase_wraps_full_scale`) |
 | Follower's phase command at the change from TRAINING to DATA, 50 m, partner at -150 ppm | a few codes, status stays OK | at most 1.5 codes off the partner's clock over 4,096 cycles of DATA (the test's limit is 4), no status drop, none wrong in 16,000 decisions | `make test` (`data_transition_50m`) |
 | Decisions of the loop-timed follower at 50 m while the partner's clock drifts from -150 to +150 ppm at 0.00375 ppm per cycle (234 ppm per ms), from the start of `startup_follower_50m` | every decision right at a constant delay, no status drop, CNT_SLIP equal to the wraps | 704,000 decisions with none wrong, 8 forward and 8 backward wraps, each count equal in CNT_SLIP, the command and the AFE model, status held. The partner's phase at the samples stayed within -6.4 to +0.9 codes of the aligned phase | `make test` (`clock_drift`) |
-| Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles (pairs 1 and 2 near 6.4 and 8.8 dB); phase 80: no OK within 154,096 cycles, pair 0 settling near 16.9 dB below the 18 dB OK threshold (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
+| Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles (pairs 1 and 2 near 6.3 and 7.7 dB); phase 80: no OK within 154,096 cycles, pair 0 near 7.4 dB (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
 | The same, follower at +150 ppm with the partner arriving at channel phase 0 and 48 | OK within 300,000 symbols, then SER within 1.5 times the model at its best phase | no OK, the follower stays in SILENT with pair 0 (phase 0) or pairs 1 and 3 (phase 48) between 13.8 and 17.3 dB; the model makes 0 errors in 4,000,000 at its best phase (missed) | `make test` (`phase_follower_100m_0`, `phase_follower_100m_48`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
 | A follower at 50 m, +150 ppm, whose pair 1 samples its pulse at +0.80 UI and settled on the negated partner symbols before the polarity rule | OK within 300,000 symbols, no pair qualified while it decides anything but the partner symbols | OK at 147,624 symbols, every pair follows the partner at every rise of the status, 16,000 decisions in DATA with none wrong | `make test` (`closed_eye_sign_50m`) |
 | A follower at 0 m near full scale whose pair 3 takes sparse rail samples in TRAINING (echo above its signal) | OK within 300,000 symbols | OK at 74,290 symbols, 16,000 decisions in DATA with none wrong | `make test` (`sparse_rail_full_scale`) |
+| A leader at 50 m with a pair sampling its pulse at +0.78 or +0.79 UI, where its two largest samples are nearly equal (0.430/0.396 and 0.435/0.392), AFE delay 3 and 2 | OK within 300,000 symbols | OK at 113,604 and 107,996 symbols, that pair at 31.8 and 31.1 dB in DATA, 16,000 decisions in DATA with none wrong in each | `make test` (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`) |
 | A follower at 0 m near full scale, partner at +150 ppm, whose loop winds its frequency to FREQ_LIMIT in SILENT step 1 | OK within 300,000 symbols | the windup restart starts SILENT again twice, then the loop locks at 0.0385 code per cycle (the partner needs 0.0384), OK at 127,594 symbols, 16,000 decisions in DATA with none wrong | `make test` (`windup_full_scale`) |
 | Windup restart of a follower whose frequency is held at its clamp in SILENT | exactly WINDUP_HOLD cycles after the frequency stays wound up, SILENT's first step, `I` at 0, the equalizer at its initial values, everything else kept, no restart in software mode, TRAINING or for the leader | as specified, in the cycle the reference model gives (4,096 cycles after the windup began at cycle 4,217), every checked register and coefficient as specified | `make test` (`windup_restart`) |
 | A negated pair (FFE, echo and NEXT of pair 2 negated) | never good, started again FAIL_HOLD cycles after its polarity goes negative | the status stays NOT_OK, the rule fires 63 cycles after the first negative cycle with FAIL_HOLD 64, and every FFE, DFE and gain-trim coefficient of the pair reads its initial value | `make test` (`polarity_negated`) |
@@ -233,9 +235,10 @@ and the paused good run and had the LMS step rounding restructured:
 2,136,873 cells (46,490 flops) and a worst setup slack of +0.354 ns at the
 slow corner after 14,778 buffers (-5.92 ns with the nets unbuffered), on the
 timing loop's frequency update. The seventh run is of the current revision,
-which adds the windup restart: 2,137,191 cells (46,506 flops) and a worst
-setup slack of +0.165 ns at the slow corner after 14,735 buffers (-5.92 ns
-with the nets unbuffered), again on the path from the phase input through
+which adds the windup restart and changes the reset values of the leader's
+schedule: 2,137,178 cells (46,506 flops) and a worst setup slack of
++0.165 ns at the slow corner after 14,734 buffers (-5.92 ns with the nets
+unbuffered), again on the path from the phase input through
 the status rules into the frequency update, not on the windup compare. The
 table below is from this run.
 
@@ -253,7 +256,7 @@ at the slow corner, and removal at the fast corner is checked by `make pnr`
 alone. In the seventh run the fanout-16 buffering left the synchronized
 reset as one net to every reset flop, so its worst recovery slack there is
 -572.544 ns (removal +579.408 ns), which is the delay of that unbuffered net
-and no figure of the block. After the pre-placement repair (155,219 more
+and no figure of the block. After the pre-placement repair (155,218 more
 buffers) the worst recovery slack is +14.141 ns and the worst removal slack
 +1.116 ns, both at the slow corner. The sixth run gave +14.157 ns and
 +1.252 ns there. The script was also run on a
@@ -466,10 +469,10 @@ routing on its combinational read path.
 | The 1 ns of setup slack before placement that placement and wires need is missed by one path. The seventh `make synth` run meets 16 ns at the slow corner with +0.165 ns (+0.354 ns in the sixth, +0.250 ns in the fourth), on the timing loop's frequency update, and every other unit keeps more than 1 ns (sequencer +1.10 ns) | the path runs from the phase input's register through a net of fanout 82 that the fanout-16 buffering leaves as it is (3.97 ns), the sequencer's status rules and the timing mode into the loop's frequency update. Registering the timing mode would add a cycle between the sequencer and the loop, which the specification does not state. The earlier misses (the detector path at -1.29 ns and the gain trim at -0.28 ns) are closed, at +8 ns and +5.6 ns in unit runs. Timing it again after placement and routing needs a layout of the whole block, which has not been made |
 | The follower's timing loop responds weakly in DATA, so a step of the partner's clock from -150 to +150 ppm makes it decide wrongly from about 240 cycles after the step and drops the status 2,530 cycles after it (`clock_step_50m`, `phase_wraps` listed) | the detector gives only 14 to 19 units per code in DATA, against about 230 from the tap-term slope that the specification states, because the DFE's first tap takes up the change of the first postcursor that the Mueller-Muller term sees and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that gives a loop time constant of about 2,700 cycles, and in the 550 cycles after the step `I` moves only from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step, so the testbench is not at fault |
 | The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the weak loop response above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from pair 3, which was still converging at OK |
-| The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles, because pair 0 settles near 16.9 dB, below the 18 dB OK threshold. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
+| The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles, because pair 0 stays near 7.4 dB (with the schedule before the leader's canceller shifts changed it settled near 16.9 dB, below the 18 dB OK threshold). The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
 | The start-up study has not run its whole grid with one register set. Its leader half has run with the accepted set at 18 of its 144 points, and its follower half has run in full with the accepted set | time. With the accepted set (MSE gate, 18 dB OK threshold, 8,192-cycle hold) 157 of the 192 followers at 0 and 50 m pass, and none of the 96 at 100 m, which stay in SILENT. Of the others at 0 and 50 m, 14 stay in SILENT (10 of them with the frequency at FREQ_LIMIT), 14 stall in TRAINING step 7 with pairs below the gate (4 with the frequency at FREQ_LIMIT), one stalls in step 3 and 6 enter DATA and make decision errors, at least 4 of them on a pair that decides the negated symbols (below). These figures come from the cycle model before its step timing was mended |
 | The double-precision cycle model of the start-up study (`PortBatch` in `dv/scripts/bgt_lms_model.py`) now takes the timing and gain-loop modes from the step held in the cycle, but no grid has been run with exactly this form | time. With a model that took both modes one cycle early, and then with one that took them as now and also pipelined its averages by one cycle (tried in the block and not taken, below), 76 of the 96 followers at 0 and 50 m near full scale passed in both runs, with 18 outcomes changing both ways because the shared stimulus diverges from the first step change |
-| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair keeps that pair near 6 dB, so it does not reach OK: at 50 m with a pair at +0.78 or +0.79 UI (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2` listed), and at 0 m after a follower start with a pair at +0.51 UI (`closed_eye_restart_0m_leader` listed). In the start-up study 32 of 48 leaders at 0 and 50 m fail, most of them with one pair near 6 dB | decision-directed acquisition from a closed eye falls into the state of least output power. A summed FFE start (tap `P-1` at 1.25) was run in the study and left the same pairs near 6 dB in 27 of the 30 leaders that failed with both starts (see the test plan), so it is not in the design. The echo and NEXT cancellers adapt from a residual that holds the partner's signal in steps 10 to 12, and at shift 8 their misadjustment keeps every pair near 6 to 7 dB while the gain trim and DFE acquire. Shift 10 in those steps passes both 50 m tests and 26 of the 48 study leaders, and with the gain trim adapting in step 11 as well 27, but each stalls `role_change` and the first also `startup_leader_50m` and `role_change_full_scale`, which pass now, so neither is in the design (design review case 55). `closed_eye_restart_0m_leader` failed with every schedule tried |
+| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair can keep that pair near 6 dB, so that it does not reach OK: at 0 m after a follower start with a pair at +0.51 UI (`closed_eye_restart_0m_leader` listed), and in the start-up study in 19 of 48 leaders at 0 and 50 m, most of them with one pair near 6 dB | decision-directed acquisition from a closed eye falls into the state of least output power. The schedule now adapts the leader's cancellers at shift 10 in steps 10 and 12 and acquires the gain trim in a 64-unit step 11, which passes the two reported 50 m cases (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`) and 29 of the 48 study leaders against 16 with the earlier schedule (design review case 55). A summed FFE start (tap `P-1` at 1.25) was run in the study and left the same pairs near 6 dB in 27 of the 30 leaders that failed with both starts (see the test plan), so it is not in the design. `closed_eye_restart_0m_leader` failed with every schedule tried |
 | The windup restart acts in SILENT only, so a follower whose frequency winds up to FREQ_LIMIT in TRAINING step 7 stays there (one of the 96 followers at 0 and 50 m in the start-up study). The study's grid shows no gain from the rule (80 of 96 pass with and without it) | the follower's TRAINING steps do not acquire, and a maxwait restart in TRAINING keeps `I`. The study's cycle model stops a follower after 32,768 cycles in SILENT, before a restarted acquisition can qualify. With 98,304 cycles allowed, three of the four points where the rule fired pass with it and none without it (see the test plan) |
 | Three reported start-up failures did not show in the testbench: a follower at -150 ppm with a pair at +0.73 UI, a follower at -150 ppm after a leader start at 0 m, and a follower at 50 m with two pairs near +0.72 UI (`closed_eye_sign_50m_minus`, `closed_eye_restart_0m`, `closed_eye_follower_50m` pass). In each run the follower's timing loop moved the named pair off its closed eye within SILENT | the tests keep the reported settings and their first seeds, and they show one draw of the stimulus each |
 | Every APB transfer draws from the testbench's shared random source, so adding a register read to a test changes its stimulus. `closed_eye_sign_50m` shows the negated pair with seed 621 and not with 521 | one seed per test shows one draw of a stimulus-dependent start-up |
@@ -486,7 +489,7 @@ routing on its combinational read path.
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
 | The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
-| Synthesized area is large (2,137,191 cells in the seventh `make synth` run) | no area target is set |
+| Synthesized area is large (2,137,178 cells in the seventh `make synth` run) | no area target is set |
 | The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the port then waits for a maxwait expiry, after the start-up target (review case 46, `phase_leader_100m_80`) |
 | Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed. Writing a result variable in those functions and returning it once would make them count |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
