@@ -601,8 +601,8 @@ assertion, synchronous release). Tap counts are parameters with the package
 values as defaults. The cycles below are those of the symbol pair ``2n``,
 ``2n+1``. Every unit output is a register, except that ``bgt_seq`` forms its
 adaptation control, reinitialization pulses, windup clear, timing and
-gain-loop modes, hold-off flags and maxwait, retrain and overload events in the cycle in which
-they act.
+gain-loop modes, hold-off flags and maxwait, retrain and overload events in
+the cycle in which they act.
 
 .. list-table:: Unit boundaries
    :header-rows: 1
@@ -715,7 +715,8 @@ applies in cycle ``c`` is the copy held in ``c``. A write to the table
 entry of the running step takes effect when a step next starts. The schedule
 starts at the first step of the new role and phase at the end of every cycle in
 which the phase differs from the phase of the previous cycle, and also after a
-maxwait expiry, a windup restart or a retrain command (below). At the end of the first IDLE cycle
+maxwait expiry, a windup restart or a retrain command (below). At the end of
+the first IDLE cycle
 the copy takes the idle step, in which no unit adapts, the timing loop holds,
 the gain loop is off and the status is not held. The first cycle of a new phase
 therefore still runs the step of the previous phase. The step timer counts the
@@ -768,8 +769,9 @@ At the end of cycle ``c`` a restart (below) wins over the update. The new value
 is a weighted mean of the old value and a square below ``2**31``,
 so no average leaves 31 bits or falls below zero. An average does not change in
 a cycle in which the pair's overload hold-off is active, nor in IDLE. The averages
-restart at the end of the first cycle of SILENT or TRAINING, at a maxwait expiry,
-at a windup restart and at a retrain command: ``A_mse`` takes its maximum (``2**31 - 1``) and
+restart at the end of the first cycle of SILENT or TRAINING, at a maxwait
+expiry, at a windup restart and at a retrain command: ``A_mse`` takes its
+maximum (``2**31 - 1``) and
 ``A_sig`` and ``A_res`` take 0, so an average must settle before it can qualify
 the status. Entering DATA keeps the averages, so a link that qualified in
 TRAINING does not fail while they settle again.
@@ -1038,7 +1040,8 @@ and TRACK updates at the end of cycle ``c + 2`` use it, so in the equations
 above the update at the end of cycle ``c`` uses ``D[c - 2]`` together with the
 mode, ``KP``, ``KI`` and ``L`` of cycle ``c``. Both registers load in every cycle,
 whatever the mode, and are cleared by reset, by a reinitialization of the
-loop and by a windup restart (see `Windup restart`_). A cleared sum register gives ``D = 0`` in the next cycle, not
+loop and by a windup restart (see `Windup restart`_). A cleared sum register
+gives ``D = 0`` in the next cycle, not
 ``-TARGET``, so after a reinitialization in cycle ``c`` the updates at the end
 of cycles ``c + 1`` and ``c + 2`` both use ``D = 0``, whatever TARGET is. After
 reset the same holds for the first two cycles. The detector adds two cycles to
@@ -1047,7 +1050,8 @@ the loop latency, and the double-precision model has the same delay.
 ``KP`` and ``KI`` are the acquire or the track gains of TIMING_GAIN. A clamp of
 ``I`` counts in CNT_FREQ_CLAMP, also when a reinitialization of the loop
 or a windup restart replaces that update. A windup restart sets ``I`` to 0 in
-place of its update, in every mode, and leaves the update of ``PHI`` as it is. The leader always holds. With no pair in
+place of its update, in every mode, and leaves the update of ``PHI`` as it
+is. The leader always holds. With no pair in
 TIMING_PAIRS, or SCALE 0, ``D`` is ``-TARGET``.
 
 The phase command ``cmd`` moves toward the integer part of ``PHI`` by at most one
@@ -1275,8 +1279,8 @@ gain trim changes the echo left at the canceller sum, and at shift 10 the
 cancellers follow it slowly. The gain trim therefore starts to acquire in
 step 11, with the gain loop's down steps and with the cancellers at shift 8,
 so that most of its change comes while the cancellers follow it quickly, and
-step 12 adapts the DFE with the cancellers at shift 10. The FFE is held in steps 11 and 12 and starts in step
-13.
+step 12 adapts the DFE with the cancellers at shift 10. The FFE is held in
+steps 11 and 12 and starts in step 13.
 
 The status registers reset to MSE_OK_TRAINING = MSE_OK_PAM5 = 0x0008_2000
 (about 18 dB) and OK_HOLD = 8,192 cycles, and MSE_GATE to 0x0020_4D5C (about
