@@ -28,12 +28,10 @@ full scale at 0 m that wound its frequency up now starts up.
 The block is not released. A release needs the start-up at 100 m, every unit
 through `make pnr` and a gate-level replay of a top-level test. The netlist
 leaves reset from X with every output known (`make gate_reset`), but none
-of the three holds yet. Four of the ten units pass `make pnr` with the reset
-timed on the current RTL, and `bgt_apb_regs` passes it on the RTL before the
-POLARITY registers. The current RTL of `bgt_deskew`, `bgt_agc` and
-`bgt_tx_history` differs from the RTL they were laid out from only by a
-package constant that they do not use, and `bgt_timing` was laid out again
-with the windup clear.
+of the three holds yet. Five of the ten units pass `make pnr` with the reset
+release timed: `bgt_timing` and `bgt_apb_regs` on the current RTL, and
+`bgt_deskew`, `bgt_agc` and `bgt_tx_history` on RTL that differs from the
+current RTL only by a package constant that they do not use.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -364,23 +362,19 @@ Each unit runs in a clean folder under `PNR_WORK` (`build/pnr` by default),
 
 The figures below come from `make pnr` on 2 cores per unit of a machine
 shared with other runs, read by `syn/bgt_pnr_report.py`, with the reset
-timed. `bgt_timing` has the RTL of the current revision, with the windup
-clear. `bgt_deskew`, `bgt_agc` and `bgt_tx_history` have the RTL of the
-revision before it, which differs only by the package constant WINDUP_HOLD,
-which they do not use. The `bgt_apb_regs` run was of the revision
-before the POLARITY registers (read-only averages and a wider read mux),
-and `bgt_ffe` (which now exports three of its update regressors) and
-`bgt_seq_average` were not run again. `bgt_tx_history`, `bgt_deskew` and `bgt_agc`
-ran in one `make pnr` with `PNR_JOBS=2`, and `bgt_apb_regs` in its own `make
-pnr` next to it. `bgt_timing` ran alone in `make pnr PNR_UNITS=bgt_timing`,
-next to `make synth` and simulations. The detailed routing of
-`bgt_apb_regs` was stopped by a signal from outside the flow after 113
-minutes, when it had already reached no violation, so the flow command of
-`make pnr` was run again in the unit's folder and went on from the global
-routing result. Its run time leaves the stopped attempt out, and its row
-was read by `syn/bgt_pnr_report.py` alone. Slacks are in ns at 16 ns, cells
-and area count every cell of the routed layout except fill and decap cells,
-and the run time is the sum of the wall times of the unit's flow steps.
+timed. `bgt_timing` and `bgt_apb_regs` have the RTL of the current revision,
+the first with the windup clear and the second with the new reset values of
+the leader's schedule.
+`bgt_deskew`, `bgt_agc` and `bgt_tx_history` have the RTL of an earlier
+revision, which differs only by the package constant WINDUP_HOLD, which they
+do not use. `bgt_ffe` (which now exports three of its update regressors) and
+`bgt_seq_average` were not run again. `bgt_tx_history`, `bgt_deskew` and
+`bgt_agc` ran in one `make pnr` with `PNR_JOBS=2`. `bgt_timing` and
+`bgt_apb_regs` each ran alone in `make pnr PNR_UNITS=...`, next to `make
+synth` and simulations, `bgt_apb_regs` with `PNR_CORES=3`. Slacks are in ns at
+16 ns, cells and area count every cell of the routed layout except fill and
+decap cells, and the run time is the sum of the wall times of the unit's
+flow steps.
 
 | Unit | Size | Cells | Area (um2) | Setup slow | Hold slow | Recovery slow | Removal slow | Setup fast | Hold fast | Recovery fast | Removal fast | Unrouted nets | Router DRC | Run time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -388,7 +382,7 @@ and the run time is the sum of the wall times of the unit's flow steps.
 | `bgt_agc` | full | 2,010 | 23,025 | 2.201 | 0.477 | 10.054 | 0.768 | 3.165 | 0.195 | 11.005 | 0.479 | 0 | 0 | 49 min | pass |
 | `bgt_tx_history` | full | 2,124 | 43,491 | 2.397 | 0.455 | 8.461 | 0.928 | 3.098 | 0.187 | 10.379 | 0.534 | 0 | 0 | 22 min | pass |
 | `bgt_timing` | full | 10,591 | 112,928 | 1.836 | 0.463 | 8.211 | 0.894 | 3.151 | 0.210 | 10.274 | 0.537 | 0 | 0 | 49 min | pass |
-| `bgt_apb_regs` | full | 13,152 | 231,987 | 2.158 | 0.459 | 7.113 | 1.503 | 3.031 | 0.185 | 9.852 | 0.768 | 0 | 0 | 145 min | pass |
+| `bgt_apb_regs` | full | 13,196 | 232,760 | 1.833 | 0.464 | 6.810 | 1.847 | 3.058 | 0.193 | 9.733 | 0.881 | 0 | 0 | 40 min | pass |
 | `bgt_echo_canceller` | `TAPS 20` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_next_canceller` | `TAPS 8` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_ffe` | `TAPS 3 CURSOR 1` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
@@ -483,7 +477,7 @@ routing on its combinational read path.
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
-| `make pnr` has not finished every unit. `bgt_timing` passes with the reset timed on the current RTL, and `bgt_deskew`, `bgt_agc` and `bgt_tx_history` on the RTL before it, which differs only by a package constant that they do not use. `bgt_apb_regs` passes with the reset timed on the RTL before the POLARITY registers, and has not been laid out with them. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
+| `make pnr` has not finished every unit. `bgt_timing` and `bgt_apb_regs` pass with the reset timed on the current RTL, and `bgt_deskew`, `bgt_agc` and `bgt_tx_history` on the RTL before it, which differs only by a package constant that they do not use. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
 | `bgt_ffe` at 3 taps misses setup by 0.08 ns after global routing in two runs, from the slicer error input (`dfe_ffe_error[19]`) to the tap bank (`u_tap_bank.bank_lms_stored[54]`) | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block. The gain-trim update, which failed in `make synth`, is not among the failing paths. A register on the error inside the FFE would add a cycle to the stated LMS error delay, so it has not been made. Rewrites of the tap product (radix-4 Booth digits, radix-8 digit tables, regressor multiples registered a cycle ahead) and of the update's final adders (carry-select halves) were each synthesized with the unit's flow and left less slack before placement than the present form, and in the present netlist ABC has rebuilt the update's prefix adder on this path into a carry chain along most of the coefficient width. The margin has therefore not been found in the RTL |
 | `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
