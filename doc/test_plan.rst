@@ -586,6 +586,11 @@ The model differs from the block in these points:
 * A follower that is still in SILENT after 32,768 cycles
   (``SILENT_ALLOWANCE``) is stopped and counts as failing, although the
   start-up target would allow it up to 150,000 cycles.
+* ``D`` is formed with SCALE and TARGET of the cycle of the detector sums
+  rather than of the cycle after it, which makes no difference while they
+  keep their values.
+* The run counters pause in IDLE instead of restarting, which makes no
+  difference with the one IDLE at the start of each run.
 * The stimulus comes from NumPy's generator, so a start-up of the model
   follows the same statistics as the testbench but not its symbols and noise.
 
