@@ -127,12 +127,10 @@ with the ihp-sg13g2 platform.
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab formal test coverage mutants`, so every row of the mutant
 table, the two eqy proofs included, runs in CI. The last clean-clone `.ci/run`
-with an empty HOME gave 850 passed and 0 failed in 27.7 minutes on 8 cores that
-a layout, `make synth` and the gate-level reset check were also using, of
-which `make test` took 22 minutes (83 top-level tests passed, 15 listed known
-failures) and `make mutants` 5. It ran on the revision before the last
-changes to the README, the test plan and the reasons in the known-failures
-list.
+with an empty HOME gave 850 passed and 0 failed in 24.9 minutes on 8 cores
+with no other run, of which `make test` took 19 minutes (83 top-level tests
+passed, 15 listed known failures) and `make mutants` 5. It ran on the
+revision before the last changes to the README and the test plan.
 
 ## Measured results
 
@@ -471,7 +469,7 @@ routing on its combinational read path.
 | Three reported start-up failures did not show in the testbench: a follower at -150 ppm with a pair at +0.73 UI, a follower at -150 ppm after a leader start at 0 m, and a follower at 50 m with two pairs near +0.72 UI (`closed_eye_sign_50m_minus`, `closed_eye_restart_0m`, `closed_eye_follower_50m` pass). In each run the follower's timing loop moved the named pair off its closed eye within SILENT | the tests keep the reported settings and their first seeds, and they show one draw of the stimulus each |
 | Every APB transfer draws from the testbench's shared random source, so adding a register read to a test changes its stimulus. `closed_eye_sign_50m` shows the negated pair with seed 621 and not with 521 | one seed per test shows one draw of a stimulus-dependent start-up |
 | The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
-| CI has been timed on 8 cores only. The last clean-clone `.ci/run` took 27.7 minutes there with a layout and `make synth` on the same cores (`make test` 1,320 s, `make mutants` 281 s, lint, elab, formal and coverage under a minute each), within the half hour it aims at, and the one before it 44.1 minutes under a heavier load. On 2 cores it is likely to take about twice that | the top-level tests dominate. `clock_step_50m`, `clock_drift` and the four phase tests add about 860 s of simulation, and no test is shortened to save time |
+| CI has been timed on 8 cores only. The last clean-clone `.ci/run` took 24.9 minutes there with no other run (`make test` 1,166 s, `make mutants` 281 s, lint, elab, formal and coverage under a minute each), within the half hour it aims at, 27.7 minutes with a layout and `make synth` on the same cores, and 44.1 minutes under a heavier load. On 2 cores it is likely to take about twice that | the top-level tests dominate. `clock_step_50m`, `clock_drift` and the four phase tests add about 860 s of simulation, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop, and no TRAINING step acquires. The specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | the specification states it, and TARGET is 0 at reset |
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
