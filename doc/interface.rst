@@ -231,7 +231,8 @@ state except the two cases in `Wait states`_.
      - CANCEL_SHIFT
      - RW
      - 0x0000_0000
-     - [4p+1:4p] echo shift ``SE_p``, [4p+3:4p+2] NEXT shift ``SN_p``
+     - [8p+2:8p] echo shift ``SE_p``, [8p+6:8p+4] NEXT shift ``SN_p``, each
+       two's complement, -4 to 3
    * - 0x020
      - COEF_ADDR
      - RW

@@ -254,16 +254,22 @@ double-precision model as well.
 The echo estimate of pair ``p`` uses its own history::
 
     Ew_p[m] = sum(k = 0..127) t_p[m - L0 - k] * w_p[k]        (s22)
-    E_p[m]  = Ew_p[m] * 2**SE_p                               (s25.11)
+    E_p[m]  = rnd(Ew_p[m] * 2**(SE_p + 4), 4)                  (s25.11)
 
-``SE_p`` is the pair's echo output shift (0 to 3, register CANCEL_SHIFT). It
+``SE_p`` is the pair's echo output shift (-4 to 3, register CANCEL_SHIFT). It
 selects the weight of one used-coefficient LSB, ``2**(SE_p - 11)`` level, so
-that the 14 used bits cover the echo level of the installation. The NEXT
-canceller of pair ``p`` has three filters ``j`` = 0, 1, 2 on the histories of
+that the 14 used bits cover the echo level of the installation. For ``SE_p``
+of 0 and above the estimate is exact. Below 0 it is rounded once to the
+``2**-11`` level of the canceller sum, which adds about ``2**-22 / 12`` level
+squared of noise per estimate. Set each
+shift to the smallest value at which the largest coefficient of the
+installation fits the used range.
+
+The NEXT canceller of pair ``p`` has three filters ``j`` = 0, 1, 2 on the histories of
 pairs ``q = (p + 1 + j) mod 4``::
 
     Nw_p[m] = sum(j = 0..2) sum(k = 0..47) t_q[m - L0 - k] * v_p,j[k]   (s23)
-    N_p[m]  = Nw_p[m] * 2**SN_p                                         (s26.11)
+    N_p[m]  = rnd(Nw_p[m] * 2**(SN_p + 4), 4)                           (s26.11)
 
 Each product of a code and a coefficient is a symbol select (0, plus or minus
 the coefficient, plus or minus twice the coefficient). No multiplier is used.
@@ -505,8 +511,12 @@ which has the sign of the true gradient ``y / g`` because ``g`` is positive and
 ``a`` is the level nearest ``y``.
 
 With ``u`` = 10 and shift 0 an echo update moves a used coefficient by
-``err * t / 1024`` of its LSB, which is ``mu = 2**-13`` in level units. Each
-step of ``u`` halves ``mu``.
+``err * t / 1024`` of its LSB, which is ``mu = 2**(S - 13)`` in level units
+with ``S`` the canceller's output shift. Each step of ``u`` halves ``mu``. The
+reset schedule's echo and NEXT shifts are chosen for ``S`` of 0 to 3. With a
+shift below 0 each update is ``2**-S`` times smaller in level units, so you
+must lower the echo and NEXT step shifts of the schedule by ``-S`` to keep its
+adaptation times.
 
 Control
 ~~~~~~~
