@@ -769,11 +769,19 @@ module bgt_seq_checker
   assert property (seq_tr_windup_clear |-> (seq_pair_reinit & EQUALIZER_UNITS) == (EQUALIZER_UNITS
       & ~reg_seq_config.freeze));
 
-  a_windup_keeps_cancellers :
-  assert property (seq_tr_windup_clear |-> (seq_pair_reinit & CANCEL_UNITS) == '0);
-
   a_windup_keeps_loops :
   assert property (seq_tr_windup_clear |-> !seq_tr_reinit && !seq_agc_reinit);
+
+  // Keep the cancellers unless a retrain acts in the same cycle
+  // A retrain in SILENT reinitializes every unfrozen unit, and both restarts take effect. The cold
+  // restart and an expiry in TRAINING cannot meet a windup, which fires in SILENT only.
+  a_windup_keeps_cancellers :
+  assert property (seq_tr_windup_clear && !reg_seq_retrain |->
+      (seq_pair_reinit & CANCEL_UNITS) == '0);
+
+  a_windup_retrain_cancellers :
+  assert property (seq_tr_windup_clear && reg_seq_retrain |-> (seq_pair_reinit & CANCEL_UNITS) == (
+      CANCEL_UNITS & ~reg_seq_config.freeze));
 
 endmodule
 
