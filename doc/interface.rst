@@ -763,3 +763,10 @@ Requests that meet
    * - RETRAIN acting in the cycle of a maxwait expiry
      - both act: the expiry is counted and sets STICKY.MAXWAIT, and every
        unfrozen unit is reinitialized, in SILENT too
+   * - RETRAIN acting in the cycle of a windup restart
+     - both act: every unfrozen unit is reinitialized, the echo and NEXT
+       cancellers too, and the timing loop clears ``I`` and its detector
+       registers as the windup restart says
+   * - A maxwait expiry in the cycle of a windup restart
+     - both act: the expiry is counted and sets STICKY.MAXWAIT, and the FFE,
+       DFE and gain trim are reinitialized while the cancellers are kept
