@@ -57,7 +57,7 @@ package bgt_pkg;
   localparam int CANCEL_COEF_W = 24;
   localparam int CANCEL_USED_W = 14;
   localparam int CANCEL_DROP = CANCEL_COEF_W - CANCEL_USED_W;
-  localparam int CANCEL_SHIFT_W = 2;
+  localparam int CANCEL_SHIFT_W = 3;
   localparam int EC_SUM_W = 22;
   localparam int NEXT_SUM_W = 23;
   localparam int EC_EST_W = EC_SUM_W + 3;
@@ -345,7 +345,7 @@ package bgt_pkg;
   typedef logic [AFE_PHASE_W-1:0] afe_phase_t;
   typedef logic [AFE_GAIN_W-1:0] afe_gain_t;
   typedef logic [DESKEW_W-1:0] deskew_t;
-  typedef logic [CANCEL_SHIFT_W-1:0] cancel_shift_t;
+  typedef logic signed [CANCEL_SHIFT_W-1:0] cancel_shift_t;
   typedef logic [COUNTER_W-1:0] counter_t;
 
   // Training phase codes from PHY control

@@ -30,6 +30,7 @@ module bgt_cancel_checker
   localparam int COEFS = FILTERS * TAPS;
   localparam int STORED_MAX = int'(CANCEL_COEF_MAX);
   localparam int ROUND_HALF = 1 << (CANCEL_DROP - 1);
+  localparam int ROUND_SHIFT = 1 << (CANCEL_SHIFT_W - 1);
 
   // The bank holds every tap plus half a used LSB
   localparam int COEF_OFFSET = ROUND_HALF;
@@ -62,6 +63,13 @@ module bgt_cancel_checker
     return (value + (longint'(1) << (shift - 1)) - 1 + ((value >>> shift) & 1)) >>> shift;
   endfunction
 
+  // Scale a sum by 2**(shift + 4) and round it half up by 4 bits
+  function automatic longint scale_round(longint sum, int shift);
+    longint scaled;
+    scaled = sum * (longint'(1) << (shift + ROUND_SHIFT));
+    return (scaled + (longint'(1) << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT;
+  endfunction
+
   localparam int OLDEST_AGE = operand_age(ESTIMATE_CYCLE, 0, TAPS - 1);
   localparam int OLDEST_UPDATE_AGE = operand_age(LMS_UPDATE_CYCLE, 0, TAPS - 1);
 
@@ -77,6 +85,7 @@ module bgt_cancel_checker
   pam_code_t     [COEFS-1:0] window_expected [     LANES];
   longint                    sum_expected    [     LANES];
   longint                    estimate_value  [     LANES];
+  longint                    rounded_sum     [     LANES];
   int                        rdata_value;
   int                        coef_store      [     COEFS];
   int                        used_delay      [COEF_DELAY] [COEFS];
@@ -208,6 +217,7 @@ module bgt_cancel_checker
         end
       end
       estimate_value[lane] = longint'($signed(cancel_estimate[lane]));
+      rounded_sum[lane] = scale_round(sum_expected[lane], int'(shift_held));
     end
     rdata_value = int'($signed(cancel_coef_rdata));
   end
@@ -267,7 +277,7 @@ module bgt_cancel_checker
     // Check the estimate
     a_estimate :
     assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
-        estimate_value[lane] == sum_expected[lane] * (longint'(1) << shift_held));
+        estimate_value[lane] == rounded_sum[lane]);
   end
 
   for (genvar index = 0; index < COEFS; index++) begin : g_coef

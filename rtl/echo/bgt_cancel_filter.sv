@@ -22,7 +22,16 @@ module bgt_cancel_filter
   localparam int TERMS = FILTERS * TAPS;
   localparam int PROD_W = CANCEL_USED_W + 1;
   localparam int LEVELS = $clog2(TERMS);
-  localparam int SHIFT_MAX = (1 << CANCEL_SHIFT_W) - 1;
+  localparam int TOP_W = PROD_W + LEVELS;
+  localparam int SHIFT_MIN = -(1 << (CANCEL_SHIFT_W - 1));
+  localparam int SHIFT_MAX = (1 << (CANCEL_SHIFT_W - 1)) - 1;
+
+  // Round half up by adding ROUND_HALF >> (shift + 4) to the sum, shifting it
+  // left by shift + 4 and dropping 4 bits. The bias is zero from shift 0 up,
+  // where the estimate is exact.
+  localparam int ROUND_DROP = -SHIFT_MIN;
+  localparam int SCALED_W = EST_W + ROUND_DROP;
+  localparam logic [ROUND_DROP-1:0] ROUND_HALF = ROUND_DROP'(1 << (ROUND_DROP - 1));
 
   // In the tap-read cycle q = n + CANCEL_TAP_READ_CYCLE, entry h[j] holds t[2q-1-j].
   // Tap k of symbol 2n + lane needs t[2n + lane - CANCEL_WINDOW_START - k], which
@@ -37,6 +46,10 @@ module bgt_cancel_filter
   localparam int S2_LEVEL = (LEVELS - 1 < 2 * STAGE_LEVELS) ? LEVELS - 1 : 2 * STAGE_LEVELS;
   localparam int S1_W = PROD_W + S1_LEVEL;
   localparam int S2_W = PROD_W + S2_LEVEL;
+
+  // Add the rounding bias to the last node of the first level after the
+  // second stage register. It then costs no adder level of its own.
+  localparam int ROUND_LEVEL = S2_LEVEL + 1;
 
   // Count the nodes of one tree level
   function automatic int level_count(int level);
@@ -56,9 +69,24 @@ module bgt_cancel_filter
   if (S2_LEVEL <= S1_LEVEL) begin : g_terms_check
     $error("bgt_cancel_filter needs more than %0d terms", 1 << (S1_LEVEL + 1));
   end
-  if (EST_W < PROD_W + LEVELS + SHIFT_MAX) begin : g_width_check
-    $error("bgt_cancel_filter needs EST_W of at least %0d", PROD_W + LEVELS + SHIFT_MAX);
+  if (EST_W < TOP_W + SHIFT_MAX) begin : g_width_check
+    $error("bgt_cancel_filter needs EST_W of at least %0d", TOP_W + SHIFT_MAX);
   end
+
+  // A node at level L is at most 2**(L+1) - 1 LSBs short of its positive limit,
+  // because a product is never above 2**(PROD_W-1) - 2.
+  if ((1 << (ROUND_LEVEL + 1)) - 1 < int'(ROUND_HALF)) begin : g_bias_check
+    $error("bgt_cancel_filter has no room for the rounding bias at level %0d", ROUND_LEVEL);
+  end
+
+  logic        [CANCEL_SHIFT_W-1:0] shift_offset;
+  logic signed [      ROUND_DROP:0] round_bias;
+
+  // Add 4 to the shift by flipping its sign bit
+  assign shift_offset = {~reg_flt_shift[CANCEL_SHIFT_W-1], reg_flt_shift[CANCEL_SHIFT_W-2:0]};
+
+  // Decode the rounding bias
+  assign round_bias   = $signed({1'b0, ROUND_HALF >> shift_offset});
 
   pam_code_t   [LANES-1:0][TERMS-1:0]             hist_tree_code;
   logic        [TERMS-1:0][LANES-1:0][PROD_W-1:0] sel_tree_term;
@@ -122,8 +150,16 @@ module bgt_cancel_filter
 
         // Add pairs and pass an odd last node up
         for (genvar node = 0; node < level_count(level); node++) begin : g_node
-          if (2 * node + 1 < BELOW_COUNT) begin : g_pair
+          localparam bit PAIRED = 2 * node + 1 < BELOW_COUNT;
+          localparam bit BIASED = level == ROUND_LEVEL && node == level_count(level) - 1;
+
+          if (PAIRED && BIASED) begin : g_pair_bias
+            assign sum[node] = WIDTH'(operand[2*node]) + WIDTH'(operand[2*node+1]) +
+                WIDTH'(round_bias);
+          end else if (PAIRED) begin : g_pair
             assign sum[node] = WIDTH'(operand[2*node]) + WIDTH'(operand[2*node+1]);
+          end else if (BIASED) begin : g_single_bias
+            assign sum[node] = WIDTH'(operand[2*node]) + WIDTH'(round_bias);
           end else begin : g_single
             assign sum[node] = WIDTH'(operand[2*node]);
           end
@@ -146,11 +182,15 @@ module bgt_cancel_filter
       end
     end
 
-    // Apply the output shift
-    logic signed [PROD_W+LEVELS-1:0] tree_top[1];
+    // Scale the biased sum and drop the rounded bits
+    logic signed [TOP_W-1:0] tree_top[1];
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [SCALED_W-1:0] tree_scaled;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign tree_top = g_level[LEVELS].sum;
-    assign tree_estimate[lane] = EST_W'(tree_top[0]) << reg_flt_shift;
+    assign tree_scaled = SCALED_W'(tree_top[0]) <<< shift_offset;
+    assign tree_estimate[lane] = tree_scaled[SCALED_W-1:ROUND_DROP];
   end
 
   // Register the estimates

@@ -24,6 +24,14 @@ module bgt_cancel_filter_checker
   localparam int S2_SPAN = 1 << S2_LEVEL;
   localparam int USED_MAX = (1 << (CANCEL_USED_W - 1)) - 1;
   localparam int PRODUCT_MAX = CODE_MAX * USED_MAX;
+  localparam int ROUND_SHIFT = 1 << (CANCEL_SHIFT_W - 1);
+
+  // Scale a sum by 2**(shift + 4) and round it half up by 4 bits
+  function automatic longint scale_round(longint sum, int shift);
+    longint scaled;
+    scaled = sum * (longint'(1) << (shift + ROUND_SHIFT));
+    return (scaled + (longint'(1) << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT;
+  endfunction
 
   // Both stage levels come from the filter through the bind
   if (S1_LEVEL < 1 || S2_LEVEL <= S1_LEVEL) begin : g_level_check
@@ -36,6 +44,7 @@ module bgt_cancel_filter_checker
   longint sum_expected[LANES];
   int     coef_value  [TERMS];
   longint estimate    [LANES];
+  longint rounded_sum [LANES];
 
   // Keep last cycle's references in registers, because $past() of a signal
   // declared in a generate block is stale in Verilator 5.052.
@@ -60,6 +69,7 @@ module bgt_cancel_filter_checker
     end
     for (int lane = 0; lane < LANES; lane++) begin
       estimate[lane] = longint'($signed(flt_dfe_estimate[lane]));
+      rounded_sum[lane] = scale_round(sum_held[lane], shift_held);
       for (int term = 0; term < TERMS; term++) begin
         product[lane][term] = longint'(hist_tree_code[lane][term]) * longint'(coef_value[term]);
       end
@@ -147,7 +157,7 @@ module bgt_cancel_filter_checker
 
     a_estimate_exact :
     assert property (@(posedge clk) disable iff (!rst_n || !edge_seen)
-        estimate[lane] == sum_held[lane] * (longint'(1) << shift_held));
+        estimate[lane] == rounded_sum[lane]);
   end
 
 endmodule
