@@ -202,11 +202,11 @@
 #define BGT_DESKEW_MASK(p)  (0xFu << BGT_DESKEW_SHIFT(p))
 #define BGT_DESKEW_MAX      8u
 
-/* CANCEL_SHIFT, one echo and one NEXT field per pair */
-#define BGT_CANCEL_SHIFT_ECHO_SHIFT(p) (4u * (unsigned)(p))
-#define BGT_CANCEL_SHIFT_ECHO_MASK(p)  (0x3u << BGT_CANCEL_SHIFT_ECHO_SHIFT(p))
-#define BGT_CANCEL_SHIFT_NEXT_SHIFT(p) (4u * (unsigned)(p) + 2u)
-#define BGT_CANCEL_SHIFT_NEXT_MASK(p)  (0x3u << BGT_CANCEL_SHIFT_NEXT_SHIFT(p))
+/* CANCEL_SHIFT, one echo and one NEXT field per pair, each two's complement */
+#define BGT_CANCEL_SHIFT_ECHO_SHIFT(p) (8u * (unsigned)(p))
+#define BGT_CANCEL_SHIFT_ECHO_MASK(p)  (0x7u << BGT_CANCEL_SHIFT_ECHO_SHIFT(p))
+#define BGT_CANCEL_SHIFT_NEXT_SHIFT(p) (8u * (unsigned)(p) + 4u)
+#define BGT_CANCEL_SHIFT_NEXT_MASK(p)  (0x7u << BGT_CANCEL_SHIFT_NEXT_SHIFT(p))
 
 /* COEF_ADDR */
 #define BGT_COEF_ADDR_TAP_SHIFT    0u

@@ -186,9 +186,9 @@ module bgt_regs_config
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair_config
     assign reg_pair_config[pair].echo_shift =
-        cancel_shift_word[pair*PAIR_FIELD_W+SHIFT_ECHO_LSB+:CANCEL_SHIFT_W];
+        cancel_shift_word[pair*SHIFT_FIELD_W+SHIFT_ECHO_LSB+:CANCEL_SHIFT_W];
     assign reg_pair_config[pair].next_shift =
-        cancel_shift_word[pair*PAIR_FIELD_W+SHIFT_NEXT_LSB+:CANCEL_SHIFT_W];
+        cancel_shift_word[pair*SHIFT_FIELD_W+SHIFT_NEXT_LSB+:CANCEL_SHIFT_W];
     assign reg_pair_config[pair].deskew = deskew_word[pair*PAIR_FIELD_W+:DESKEW_W];
   end
 

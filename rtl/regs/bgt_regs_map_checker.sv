@@ -99,7 +99,7 @@ module bgt_regs_map_checker
       '{ADDR_AFE, 32'h0000_2000, 32'h0001_3F7F},
       '{ADDR_SHAPER, 32'h0000_2060, 32'h0000_7F7F},
       '{ADDR_DESKEW, 32'h0000_0000, 32'h0000_FFFF},
-      '{ADDR_CANCEL_SHIFT, 32'h0000_0000, 32'h0000_FFFF},
+      '{ADDR_CANCEL_SHIFT, 32'h0000_0000, 32'h7777_7777},
       '{ADDR_FFE_MAIN_INIT, 32'h0004_0000, 32'h000F_FFFF},
       '{ADDR_GAIN_INIT, 32'h0003_0000, 32'h000F_FFFF},
       '{ADDR_ADAPT_CTRL, 32'h0000_0000, 32'h8000_077F},
@@ -449,8 +449,8 @@ module bgt_regs_map_checker
     a_pair_config :
     assert property (edge_seen |->
                      (reg_pair_config[pair].deskew == deskew_held[4*pair+:4]) &&
-                     (reg_pair_config[pair].echo_shift == cancel_shift_held[4*pair+:2]) &&
-                     (reg_pair_config[pair].next_shift == cancel_shift_held[4*pair+2+:2]));
+                     (reg_pair_config[pair].echo_shift == cancel_shift_held[8*pair+:3]) &&
+                     (reg_pair_config[pair].next_shift == cancel_shift_held[8*pair+4+:3]));
   end
 
   a_coef_init :
