@@ -47,8 +47,8 @@ module bgt_cancel_filter
   localparam int S1_W = PROD_W + S1_LEVEL;
   localparam int S2_W = PROD_W + S2_LEVEL;
 
-  // Add the rounding bias to the last node of the first level after the
-  // second stage register. It then costs no adder level of its own.
+  // Add the rounding bias on the last node of the first level after the second
+  // stage register, so that no adder follows the top of the tree.
   localparam int ROUND_LEVEL = S2_LEVEL + 1;
 
   // Count the nodes of one tree level
@@ -73,8 +73,8 @@ module bgt_cancel_filter
     $error("bgt_cancel_filter needs EST_W of at least %0d", TOP_W + SHIFT_MAX);
   end
 
-  // A node at level L is at most 2**(L+1) - 1 LSBs short of its positive limit,
-  // because a product is never above 2**(PROD_W-1) - 2.
+  // A node at level L keeps 2**(L+1) - 1 LSBs of headroom below its positive
+  // limit, because no product is above 2**(PROD_W-1) - 2.
   if ((1 << (ROUND_LEVEL + 1)) - 1 < int'(ROUND_HALF)) begin : g_bias_check
     $error("bgt_cancel_filter has no room for the rounding bias at level %0d", ROUND_LEVEL);
   end
