@@ -202,11 +202,17 @@
 #define BGT_DESKEW_MASK(p)  (0xFu << BGT_DESKEW_SHIFT(p))
 #define BGT_DESKEW_MAX      8u
 
-/* CANCEL_SHIFT, one echo and one NEXT field per pair, each two's complement */
+/* CANCEL_SHIFT, one echo and one NEXT field per pair, each two's complement.
+   A pair index past the last pair gives an empty mask, because its shift
+   would reach the width of an unsigned int. */
 #define BGT_CANCEL_SHIFT_ECHO_SHIFT(p) (8u * (unsigned)(p))
-#define BGT_CANCEL_SHIFT_ECHO_MASK(p)  (0x7u << BGT_CANCEL_SHIFT_ECHO_SHIFT(p))
+#define BGT_CANCEL_SHIFT_ECHO_MASK(p)                 \
+  (BGT_CANCEL_SHIFT_ECHO_SHIFT(p) < 32u               \
+       ? 0x7u << BGT_CANCEL_SHIFT_ECHO_SHIFT(p) : 0u)
 #define BGT_CANCEL_SHIFT_NEXT_SHIFT(p) (8u * (unsigned)(p) + 4u)
-#define BGT_CANCEL_SHIFT_NEXT_MASK(p)  (0x7u << BGT_CANCEL_SHIFT_NEXT_SHIFT(p))
+#define BGT_CANCEL_SHIFT_NEXT_MASK(p)                 \
+  (BGT_CANCEL_SHIFT_NEXT_SHIFT(p) < 32u               \
+       ? 0x7u << BGT_CANCEL_SHIFT_NEXT_SHIFT(p) : 0u)
 
 /* COEF_ADDR */
 #define BGT_COEF_ADDR_TAP_SHIFT    0u
