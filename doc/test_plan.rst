@@ -1404,6 +1404,26 @@ Register, reset and rule tests
        its loaded one, and the gain code, the phase and CNT_MAXWAIT must be
        kept. The same windup held for 5,096 cycles must not restart the
        schedule in software mode, in TRAINING or for the leader
+   * - ``windup_retrain``
+     - a follower winding ``I`` to its clamp in SILENT as in
+       ``windup_restart``, with FREQ_LIMIT 14, TARGET 90 for both symbol sets,
+       no pair in TIMING_PAIRS, and every STEP_CTRL entry LAST with ACQUIRE
+       and no unit adapting. The gain code is first raised to 63 in IDLE
+       under software control. The model's windup run gives the restart cycle
+       W, and a RETRAIN write completes in W - 1, so the retrain acts in W as
+       well. Every echo, NEXT, FFE, DFE and gain-trim coefficient read must
+       hold its initial value, and the model must reinitialize all five units
+       in W. TIMING_FREQ must read the clamp in W - 5, 0 up to W + 3 and then
+       the ACQUIRE steps from 0, ``PHI`` must show its four updates from
+       W - 3 to W, and the gain code must stay at 63
+   * - ``windup_maxwait``
+     - the same windup with a TIMERS write that completes in W - 1 and lowers
+       MAXWAIT to the count of the model's maxwait timer in W, rounded down
+       to units of 256 cycles, so that the timer expires in W. The timer starts on
+       the entry to SILENT and ``I`` is wound a few cycles later, so no fixed
+       MAXWAIT expires in W. The echo and NEXT coefficients must keep their
+       loaded values, the FFE, DFE and gain trim must be reinitialized, and
+       CNT_MAXWAIT and STICKY.MAXWAIT must show one expiry
    * - ``holdoff_pause``
      - the same link with every unit frozen, OK_HOLD 1024 and a RETRAIN, then
        four isolated rail samples on pair 2 during the hold. The good run

@@ -1029,6 +1029,8 @@ package bgt_tests_pkg;
       "freeze_restarts": test_freeze_restarts(env);
       "maxwait": test_maxwait(env);
       "windup_restart": test_windup_restart(env);
+      "windup_retrain": test_windup_meet(env, 1'b1);
+      "windup_maxwait": test_windup_meet(env, 1'b0);
       "overload_burst": test_overload_burst(env);
       "overload_coast": test_overload_coast(env);
       "partner_silent": test_partner_silent(env);

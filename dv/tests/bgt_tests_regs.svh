@@ -1386,8 +1386,8 @@
   localparam longint PHASE_MODULUS = longint'(1) << 23;
 
   // Windup rule of the reference model, looked at after the model stepped through cycle q: the
-  // run of cycles in which I is wound, the cycles in which the rule fired, and PHI and I before
-  // and after each firing
+  // run of cycles in which I is wound, the cycles in which the rule fired, PHI and I before and
+  // after each firing, the units reinitialized with it, and every maxwait expiry
   class windup_watch;
     bgt_tb_env env;
     longint wound_since;
@@ -1396,6 +1396,9 @@
     longint phase_before[$];
     longint phase_after[$];
     longint freq_before[$];
+    int fire_units[$];
+    bit fire_expiry[$];
+    longint expiry_cycles[$];
     longint last_phase;
     longint last_freq;
 
@@ -1430,7 +1433,10 @@
         phase_before.push_back(last_phase);
         phase_after.push_back(model.timing.phase_acc);
         freq_before.push_back(last_freq);
+        fire_units.push_back(model.seq.reinit_units);
+        fire_expiry.push_back(model.seq.maxwait_event);
       end
+      if (model.seq.maxwait_event) expiry_cycles.push_back(cycle);
 
       // I held in cycle q + 1 against the margin of the limit held in q
       freq  = model.timing.freq;
@@ -1687,6 +1693,246 @@
     env.ctl_phase = int'(PHASE_SILENT);
     check_no_windup(env, watch, "leader in SILENT", 1, int'(PHASE_SILENT), clamped);
     env.note($sformatf("%0d windup restarts in the whole run", watch.fire_cycles.size()));
+  endtask
+
+  // Windup restart met by a RETRAIN or a maxwait expiry
+  localparam int unsigned MEET_TARGET = 32'h005A_005A;
+  localparam longint MEET_DETECTOR = -90;
+  localparam int unsigned MEET_LIMIT = 14;
+  localparam int unsigned MEET_STEP_CTRL = 32'h0000_2200;
+  localparam int unsigned MEET_AVERAGE = AVERAGE_RESET & ~32'h00F0_0000;
+  localparam int unsigned MEET_AGC_CTRL = 32'h0000_0004;
+  localparam int unsigned MEET_ADAPT_AGC = 32'h0000_0020;
+  localparam int MEET_GAIN_TOP = 63;
+  localparam int MEET_FREQ_READS = 6;
+
+  // I held in cycle W + offset, with ACQUIRE from W + 1. The restart clears both detector
+  // registers, so the updates at the end of W + 1 and W + 2 use D = 0.
+  function automatic longint meet_freq(longint offset, longint clamped, longint integral_step);
+    longint value;
+    if (offset <= 0) return clamped;
+    if (offset <= 3) return 0;
+    value = (offset - 3) * integral_step;
+    if ((value < 0 ? -value : value) > (clamped < 0 ? -clamped : clamped)) return clamped;
+    return value;
+  endfunction
+
+  function automatic longint phase_wrap(longint value);
+    return ((value % PHASE_MODULUS) + PHASE_MODULUS) % PHASE_MODULUS;
+  endfunction
+
+  // The follower winds I to its clamp in SILENT under a schedule in which every step acquires
+  // and no unit adapts. A RETRAIN or a maxwait expiry then acts in the cycle W of the windup
+  // restart, and both must take effect.
+  task automatic test_windup_meet(bgt_tb_env env, bit retrain);
+    windup_watch watch;
+    coef_slot_list_t slots;
+    int values[$];
+    int unsigned value;
+    int unsigned status_before;
+    int unsigned mse_before;
+    int unsigned phase_early;
+    int unsigned freq_early;
+    longint clamped;
+    longint integral_step;
+    longint phase_step;
+    longint meet;
+    longint fire;
+    longint completed;
+    longint expected;
+    int maxwait_held;
+    int maxwait;
+    int first_step;
+    int gain_code;
+    int reinitialized;
+    int read_errors;
+    string event_name;
+    watch = new(env);
+    fork
+      watch.run();
+    join_none
+    slots = sample_coefficients();
+    foreach (slots[index]) values.push_back(reset_word(slots[index].unit, slots[index].tap));
+    clamped = -256 * longint'(MEET_LIMIT);
+    integral_step = round_even(MEET_DETECTOR * 256, field(TIMING_GAIN_RESET, 5, 5));
+    phase_step = round_even(clamped, 8) +
+        round_even(MEET_DETECTOR * 256, field(TIMING_GAIN_RESET, 0, 5));
+    first_step = field(SCHED_START_RESET, 0, 4);
+    event_name = retrain ? "RETRAIN" : "maxwait expiry";
+    reinitialized = (1 << ADAPT_FFE) | (1 << ADAPT_DFE) | (1 << ADAPT_GAIN);
+    if (retrain) reinitialized |= (1 << ADAPT_ECHO) | (1 << ADAPT_NEXT);
+
+    // Reset into IDLE as the follower with the partner silent
+    env.adc_mode = ADC_ZERO;
+    env.tx_mode = TX_ZERO;
+    env.ctl_role = 1'b0;
+    env.ctl_phase = int'(PHASE_IDLE);
+    env.reset_dut(6);
+
+    // Raise the gain code to its top in IDLE
+    // The schedule below keeps the gain loop off, so only a code away from AFE.GAIN can show
+    // that the restart keeps it.
+    env.write_reg(ADDR_AGC_CTRL, MEET_AGC_CTRL);
+    env.write_reg(REG_ADAPT_CTRL, ADAPT_SOFTWARE | MEET_ADAPT_AGC);
+    gain_code = 0;
+    for (int attempt = 0; attempt < 40 && gain_code != MEET_GAIN_TOP; attempt++) begin
+      env.cycles(64);
+      env.read_reg(REG_STATUS, value);
+      gain_code = field(value, STATUS_GAIN_CODE_SHIFT, 6);
+    end
+    env.cycles(64);
+    env.write_reg(REG_ADAPT_CTRL, 0);
+    env.note($sformatf("gain code %0d after the gain loop in IDLE, AFE.GAIN %0d", gain_code,
+                       AFE_GAIN_RESET));
+    env.check(gain_code == MEET_GAIN_TOP, "the gain code did not reach its top in IDLE");
+
+    // Program the windup stimulus
+    env.write_reg(REG_FREEZE, 0);
+    env.write_reg(ADDR_TIMING_LIMIT, MEET_LIMIT);
+    env.write_reg(ADDR_TIMING_TARGET, MEET_TARGET);
+    env.write_reg(ADDR_AVERAGE, MEET_AVERAGE);
+    for (int step = 0; step < SCHED_STEPS; step++)
+      env.write_reg(ADDR_STEP_CTRL + 8 * step, MEET_STEP_CTRL);
+    env.note($sformatf(
+             "follower in SILENT, FREQ_LIMIT %0d, TIMING_TARGET 0x%08h, TIMING_PAIRS 0, every STEP_CTRL 0x%08h, so I clamps at %0d",
+             MEET_LIMIT,
+             MEET_TARGET,
+             MEET_STEP_CTRL,
+             clamped
+             ));
+    env.ctl_phase = int'(PHASE_SILENT);
+
+    // Load every unit while I is wound
+    wait_windup_run(env, 500, "acquisition in SILENT");
+    env.note($sformatf("I wound from cycle %0d in the model", watch.wound_since));
+    load_samples(env, slots, 'h1F, values);
+    env.note($sformatf("%0d coefficients of every unit and pair loaded", slots.size()));
+    wait_windup_run(env, WINDUP_HOLD_CYCLES - 200, "before the restart");
+    env.read_reg(REG_STATUS, status_before);
+    env.read_reg(ADDR_MSE, mse_before);
+    env.note($sformatf("before the restart: STATUS 0x%08h, MSE[0] 0x%08h", status_before,
+                       mse_before));
+    env.check(field(status_before, STATUS_STEP_SHIFT, 4) == first_step, $sformatf(
+              "STATUS.STEP %0d before the restart, expected %0d",
+              field(status_before, STATUS_STEP_SHIFT, 4),
+              first_step
+              ));
+    env.check(field(status_before, STATUS_GAIN_CODE_SHIFT, 6) == MEET_GAIN_TOP,
+              "the gain code moved in SILENT");
+
+    // Predict W from the model's windup run
+    wait_windup_run(env, WINDUP_HOLD_CYCLES - 40, "approach to the restart");
+    meet = env.current_dut_cycle() + longint'(WINDUP_HOLD_CYCLES) - 1 -
+        longint'(env.scoreboard.reference.seq.windup_run);
+    env.note($sformatf("the model's windup restart is due in cycle W = %0d", meet));
+    env.cycles(int'(meet - 6 - env.current_dut_cycle()));
+
+    // Read I and PHI held in W - 5 and W - 3
+    env.read_reg(ADDR_TIMING_FREQ, freq_early);
+    env.check(completed_cycle(env) == meet - 5, $sformatf(
+              "TIMING_FREQ read completed in cycle %0d, expected W - 5", completed_cycle(env)));
+    env.check(longint'(int'(freq_early)) == clamped, $sformatf(
+              "TIMING_FREQ %0d in W - 5, expected the clamp %0d", int'(freq_early), clamped));
+    env.read_reg(ADDR_TIMING_PHASE, phase_early);
+    env.check(completed_cycle(env) == meet - 3, $sformatf(
+              "TIMING_PHASE read completed in cycle %0d, expected W - 3", completed_cycle(env)));
+
+    // Complete the write in W - 1, so that it acts in W
+    if (retrain) begin
+      env.write_reg(ADDR_RETRAIN, 1);
+    end else begin
+      // Lower MAXWAIT to the timer's count in W. The timer starts on the entry to SILENT and I is
+      // first wound a few cycles later, so no MAXWAIT set beforehand expires exactly in W.
+      maxwait_held = env.scoreboard.reference.seq.maxwait_count + 2;
+      maxwait = maxwait_held / 256;
+      env.note($sformatf("the model's maxwait timer holds %0d in W, so MAXWAIT %0d expires there",
+                         maxwait_held, maxwait));
+      env.check(maxwait > 0 && maxwait < field(TIMERS_RESET, 16, 16),
+                "no MAXWAIT can expire in W and not before");
+      env.write_reg(ADDR_TIMERS, (maxwait << 16) | field(TIMERS_RESET, 0, 16));
+    end
+    env.note($sformatf("%s write completed in cycle %0d", event_name, completed_cycle(env)));
+    env.check(completed_cycle(env) == meet - 1, "the write did not complete in W - 1");
+
+    // Read PHI and I after W
+    // PHI held in W + 1 has taken the four updates at the end of W - 3 to W, each with I at its
+    // clamp, so the restart kept it.
+    env.read_reg(ADDR_TIMING_PHASE, value);
+    completed = completed_cycle(env);
+    expected  = phase_wrap(longint'(phase_early) + 4 * phase_step);
+    env.note($sformatf("TIMING_PHASE %0d in W - 3 and %0d in W + %0d, expected %0d", phase_early,
+                       value, completed - meet, expected));
+    env.check(completed == meet + 1, "TIMING_PHASE read did not complete in W + 1");
+    env.check(longint'(value) == expected, "PHI was not kept through the restart");
+    read_errors = 0;
+    for (int index = 0; index < MEET_FREQ_READS; index++) begin
+      env.read_reg(ADDR_TIMING_FREQ, value);
+      completed = completed_cycle(env);
+      expected  = meet_freq(completed - meet, clamped, integral_step);
+      if (longint'(int'(value)) != expected) begin
+        read_errors++;
+        env.fail($sformatf("TIMING_FREQ in W + %0d is %0d, expected %0d", completed - meet,
+                           int'(value), expected));
+      end
+    end
+    env.note($sformatf("%0d TIMING_FREQ reads up to W + %0d, %0d wrong", MEET_FREQ_READS,
+                       completed - meet, read_errors));
+
+    // Check the restart and its partner event in the model
+    env.check(watch.fire_cycles.size() == 1, $sformatf(
+              "the windup rule fired %0d times", watch.fire_cycles.size()));
+    if (watch.fire_cycles.size() > 0) begin
+      fire = watch.fire_cycles[0];
+      env.note($sformatf(
+               "model: windup restart in cycle %0d after %0d wound cycles, units 0x%02h reinitialized, maxwait expiry %0d",
+               fire,
+               fire + 1 - watch.fire_starts[0],
+               watch.fire_units[0],
+               watch.fire_expiry[0]
+               ));
+      env.check(fire == meet, "the rule fired in another cycle than predicted");
+      env.check(fire + 1 - watch.fire_starts[0] == longint'(WINDUP_HOLD_CYCLES),
+                "the restart did not act WINDUP_HOLD cycles after I was first wound");
+      env.check(watch.fire_units[0] == reinitialized, $sformatf(
+                "the model reinitialized units 0x%02h in W, expected 0x%02h", watch.fire_units[0],
+                reinitialized));
+      env.check(watch.fire_expiry[0] == !retrain, "maxwait expiry in W differs from the stimulus");
+      env.check(phase_wrap(watch.phase_before[0] + phase_step) == watch.phase_after[0],
+                "PHI did not take its update in W");
+    end
+    env.check(watch.expiry_cycles.size() == (retrain ? 0 : 1), $sformatf(
+              "%0d maxwait expiries in the model", watch.expiry_cycles.size()));
+
+    // Check status and counters after W
+    env.read_reg(REG_STATUS, value);
+    env.note($sformatf("after the restart: STATUS 0x%08h", value));
+    env.check(field(value, STATUS_STEP_SHIFT, 4) == first_step, $sformatf(
+              "STATUS.STEP %0d after the restart, expected %0d",
+              field(value, STATUS_STEP_SHIFT, 4),
+              first_step
+              ));
+    env.check(field(value, STATUS_GAIN_CODE_SHIFT, 6) == MEET_GAIN_TOP, "the gain code changed");
+    env.check((value & STATUS_OK_MASK) == 0, "Loc_rcvr_status is OK after the restart");
+    env.read_reg(ADDR_MSE, value);
+    env.note($sformatf("MSE[0] 0x%08h after the restart, 0x%08h before", value, mse_before));
+    env.check(value > mse_before, "MSE[0] did not restart");
+    env.read_reg(ADDR_CNT_MAXWAIT, value);
+    env.note($sformatf("CNT_MAXWAIT %0d", value));
+    env.check(value == (retrain ? 0 : 1), "CNT_MAXWAIT does not match the stimulus");
+    env.read_reg(REG_STICKY, value);
+    env.check(((value & STICKY_MAXWAIT) != 0) == !retrain,
+              "STICKY.MAXWAIT does not match the stimulus");
+    env.read_reg(ADDR_CNT_RETRAIN, value);
+    env.check(value == 0, "a retrain was counted outside DATA");
+    env.read_reg(ADDR_CNT_FREQ_CLAMP, value);
+    env.note($sformatf("CNT_FREQ_CLAMP %0d", value));
+    env.check(value > 0, "no frequency clamp counted before the restart");
+
+    // Read back every loaded coefficient
+    check_restart(env, $sformatf("coefficients after the windup restart with a %s", event_name),
+                  slots, 'h1F & ~reinitialized, 1'b1, FFE_MAIN_INIT_RESET, GAIN_INIT_RESET,
+                  values);
+    env.check(watch.fire_cycles.size() == 1, "the windup rule fired again during the reads");
   endtask
 
   // 64-symbol rail burst on one pair in DATA: no status drop, no update in the hold-off
