@@ -456,7 +456,6 @@ routing on its combinational read path.
 | The leader's start-up at 0 m is sensitive to the timing of the status rules. With the sequencer averages delayed by one cycle (a timing fix tried and not taken), the second leader start of `role_change` (after a start as follower) stalled in TRAINING step 14 with pair 0 near 6 dB while pairs 1 to 3 reached 38 to 40 dB, and every other start-up test passed | it is the closed-eye state of the 100 m start-ups above, which one AFE phase for the four pairs leaves open at 0 m as well. The design as it is passes `role_change`, but the margin against this state is not known |
 | The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m` listed) | at 50 m the model's own runs do not settle within 65,536 DATA cycles, so they are no reference. At 100 m pairs 0 and 2 of the block end 6 to 9 dB below the model. Quantizing one node at a time in the model (every coefficient's used and stored width, the error LSB, the ADC) leaves the end SNR within 0.7 dB, while the double-precision model itself ends pair 0 or 2 7 to 10 dB low in 6 of 10 stimulus seeds of the same schedule, so the loss is the closed-eye start above, not a number format |
 | `make gate_sim` has not completed a replay on the netlist of `make synth`. The replay of `smoke` (233 cycles) on the fourth run's netlist had checked about 60 cycles with no mismatch when it was stopped, and on the fifth run's netlist it had passed cycle 150 but not cycle 170 after 2 hours 20 minutes, with its output still buffered. No test with loaded or adapting coefficients has been replayed | run time. Icarus needs 16 s or more of processor time per cycle of the 2.1-million-cell netlist, so `smoke` takes an hour or more after the netlist has loaded, and `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 40 hours. The compile peaks at 16.6 GB, so both gate-level targets need a machine with about 20 GB free |
-| A RETRAIN that acts in the cycle of the follower's windup restart in SILENT stops the run on an assertion of the sequencer checker (`windup_retrain` listed) | the checker expects the windup restart to keep the echo and NEXT coefficients, but the retrain of that cycle reinitializes them as well, as the specification requires. The same windup with a maxwait expiry in that cycle passes (`windup_maxwait`) |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps. The block matches the reference model bit for bit |
 | The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only, and its start-up times are not compared with the block's in a test |
 | The 1 ns of setup slack before placement that placement and wires need is missed by one path. The seventh `make synth` run meets 16 ns at the slow corner with +0.165 ns (+0.354 ns in the sixth, +0.250 ns in the fourth), on the timing loop's frequency update, and every other unit keeps more than 1 ns (sequencer +1.10 ns) | the path runs from the phase input's register through a net of fanout 82 that the fanout-16 buffering leaves as it is (3.97 ns), the sequencer's status rules and the timing mode into the loop's frequency update. Registering the timing mode would add a cycle between the sequencer and the loop, which the specification does not state. The earlier misses (the detector path at -1.29 ns and the gain trim at -0.28 ns) are closed, at +8 ns and +5.6 ns in unit runs. Timing it again after placement and routing needs a layout of the whole block, which has not been made |
