@@ -257,6 +257,36 @@ module bgt_model_smoke;
     end
   endfunction
 
+  // Negative canceller shifts, with a tie of each sign on the echo
+  task automatic cancel_shift_cases();
+    bgt_ref_model model = new();
+    port_event_t  events[$];
+
+    $display("smoke: negative canceller shifts");
+    unity_gain(model);
+    model.set_slicer_mode(0, int'(SLICER_PAM5));
+    model.load_coef(0, COEF_UNIT_ECHO, 0, 0, 0, 102400);
+    model.load_coef(0, COEF_UNIT_ECHO, 2, 0, 0, 104448);
+    model.load_coef(0, COEF_UNIT_NEXT, 1, 2, 0, 51200);
+    model.set_cancel_shift(0, 0, -4, 0);
+    model.set_cancel_shift(0, 1, 0, -3);
+    model.set_cancel_shift(0, 2, -3, 3);
+    events = '{
+        port_event(0, 0, 0, 0, 1),
+        port_event(0, 0, 1, 0, -2),
+        port_event(0, 2, 0, 0, 2),
+        port_event(0, 2, 1, 0, -1)
+    };
+    step_model(model, events, 9);
+    expect_value("CANCEL_SHIFT word", 'h0035_5004, int'(model.regs.word(ADDR_CANCEL_SHIFT)));
+    expect_value("E0[4] = rnd(100, 4)", 6, int'(model.echo_estimate(0, 4)));
+    expect_value("E0[5] = rnd(-200, 4), tie", -12, int'(model.echo_estimate(0, 5)));
+    expect_value("N1[4] = rnd(50 * 2, 4)", 6, int'(model.next_estimate(1, 4)));
+    expect_value("N1[5] = rnd(-100 * 2, 4), tie", -12, int'(model.next_estimate(1, 5)));
+    expect_value("E2[4] = rnd(204 * 2, 4), tie", 26, int'(model.echo_estimate(2, 4)));
+    expect_value("E2[5] = rnd(-102 * 2, 4)", -13, int'(model.echo_estimate(2, 5)));
+  endtask
+
   function automatic int clamp_reads(bgt_ref_model model, int pair, int read_cycle);
     return int'(model.counter_value(COUNT_CLAMP, pair, read_cycle));
   endfunction
@@ -397,6 +427,7 @@ module bgt_model_smoke;
   initial begin
     operator_cases();
     model_cases();
+    cancel_shift_cases();
     adapt_cases();
     counter_cases();
     schedule_cases();

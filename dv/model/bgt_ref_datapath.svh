@@ -4,6 +4,9 @@ class bgt_ref_datapath;
 
   localparam int RING = 256;
 
+  // Fraction bits of the scaled estimate before its rounding, one per negative shift
+  localparam int CANCEL_SCALE_GUARD = 4;
+
   // Cycles, after the port cycle of an event, at whose end it is counted
   localparam int ILLEGAL_TX_COUNT_CYCLE = 1;
   localparam int FFE_SAT_COUNT_CYCLE = 7;
@@ -253,9 +256,14 @@ class bgt_ref_datapath;
   function void cancel_scale(int pair, int n);
     for (int lane = 0; lane < LANES; lane++) begin
       int symbol = 2 * n + lane;
-      echo_est[pair][slot(symbol)] = echo_sum[pair][slot(symbol)] * (1 << echo_shift[pair]);
-      next_est[pair][slot(symbol)] = next_sum[pair][slot(symbol)] * (1 << next_shift[pair]);
+      echo_est[pair][slot(symbol)] = scale_estimate(echo_sum[pair][slot(symbol)], echo_shift[pair]);
+      next_est[pair][slot(symbol)] = scale_estimate(next_sum[pair][slot(symbol)], next_shift[pair]);
     end
+  endfunction
+
+  // Shifts below 0 round half up to the 2**-11 level of the canceller sum
+  function longint scale_estimate(longint sum, int shift);
+    return rnd(sum * (longint'(1) << (shift + CANCEL_SCALE_GUARD)), CANCEL_SCALE_GUARD);
   endfunction
 
   // Cycle n+7: DFE taps read early

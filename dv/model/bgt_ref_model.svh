@@ -143,7 +143,7 @@ class bgt_ref_model extends bgt_ref_datapath;
 
   function void set_cancel_shift(int effective_cycle, int pair, int echo, int next);
     regs.schedule(effective_cycle, ADDR_CANCEL_SHIFT,
-                  ((echo & 3) | ((next & 3) << 2)) << (4 * pair), 32'hF << (4 * pair));
+                  cancel_shift_fields(pair, echo, next), cancel_shift_fields(pair, -1, -1));
   endfunction
 
   function void set_deskew(int effective_cycle, int pair, int delay);
@@ -280,8 +280,10 @@ class bgt_ref_model extends bgt_ref_datapath;
     shaper_post = regs.signed_field(ADDR_SHAPER, 8, SHAPER_POST_W);
     slicer_mode = regs.field(ADDR_CTRL, 0, 2);
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      echo_shift[pair] = regs.field(ADDR_CANCEL_SHIFT, 4 * pair, CANCEL_SHIFT_W);
-      next_shift[pair] = regs.field(ADDR_CANCEL_SHIFT, 4 * pair + 2, CANCEL_SHIFT_W);
+      echo_shift[pair] = regs.signed_field(ADDR_CANCEL_SHIFT, CANCEL_SHIFT_STRIDE * pair,
+                                           CANCEL_SHIFT_FIELD_W);
+      next_shift[pair] = regs.signed_field(ADDR_CANCEL_SHIFT, CANCEL_SHIFT_STRIDE * pair + CANCEL_SHIFT_NEXT,
+                                           CANCEL_SHIFT_FIELD_W);
       deskew[pair] = regs.field(ADDR_DESKEW, 4 * pair, DESKEW_W);
     end
   endfunction

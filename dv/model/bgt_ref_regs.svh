@@ -63,6 +63,17 @@ localparam int ADDR_SCHED_LAST = ADDR_STEP_SHIFT + 8 * (SCHED_STEPS - 1);
 
 localparam int unsigned ID_VALUE = 'h4247_5402;
 
+// CANCEL_SHIFT fields of one pair, two's complement
+localparam int CANCEL_SHIFT_STRIDE = 8;
+localparam int CANCEL_SHIFT_NEXT = 4;
+localparam int CANCEL_SHIFT_FIELD_W = 3;
+
+function automatic int unsigned cancel_shift_fields(int pair, int echo, int next);
+  int unsigned field_mask = (1 << CANCEL_SHIFT_FIELD_W) - 1;
+  int unsigned fields = (unsigned'(echo) & field_mask) | ((unsigned'(next) & field_mask) << CANCEL_SHIFT_NEXT);
+  return fields << (CANCEL_SHIFT_STRIDE * pair);
+endfunction
+
 // Reset values of the schedule, STEP_CTRL then STEP_SHIFT
 localparam int unsigned STEP_CTRL_RESET[SCHED_STEPS] = '{
     'h0010_0020,
@@ -141,7 +152,7 @@ function automatic int unsigned register_mask(int offset);
     ADDR_AFE:               return 'h0001_3F7F;
     ADDR_SHAPER:            return 'h0000_7F7F;
     ADDR_DESKEW:            return 'h0000_FFFF;
-    ADDR_CANCEL_SHIFT:      return 'h0000_FFFF;
+    ADDR_CANCEL_SHIFT:      return 'h7777_7777;
     ADDR_COEF_ADDR:         return 'h0007_337F;
     ADDR_COEF_WDATA:        return 'h00FF_FFFF;
     ADDR_FFE_MAIN_INIT:     return 'h000F_FFFF;

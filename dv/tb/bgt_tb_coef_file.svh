@@ -101,6 +101,12 @@ class bgt_tb_coef_file;
     return twin;
   endfunction
 
+  function int unsigned cancel_shift_word();
+    int unsigned word = 0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) word |= cancel_shift_pair(pair, echo_shift[pair], next_shift[pair]);
+    return word;
+  endfunction
+
   // Used values of the FFE taps and the gain trim
   function real ffe_used(int pair, int tap);
     return real'(round_shift(longint'(ffe[pair][tap]), FFE_DROP));

@@ -565,16 +565,11 @@ class bgt_tb_env;
   // Program the AFE, the pair settings and every coefficient of a set
   task program_design(bgt_tb_coef_file set);
     int unsigned deskew_word;
-    int unsigned shift_word;
     write_reg(REG_AFE, (set.afe_gain << 8) | set.afe_phase);
     deskew_word = 0;
-    shift_word  = 0;
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      deskew_word |= set.deskew[pair] << (4 * pair);
-      shift_word |= (set.echo_shift[pair] | (set.next_shift[pair] << 2)) << (4 * pair);
-    end
+    for (int pair = 0; pair < NUM_PAIRS; pair++) deskew_word |= set.deskew[pair] << (4 * pair);
     write_reg(REG_DESKEW, deskew_word);
-    write_reg(REG_CANCEL_SHIFT, shift_word);
+    write_reg(REG_CANCEL_SHIFT, set.cancel_shift_word());
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int tap = 0; tap < FFE_TAPS; tap++) load_coef(2, pair, 0, tap, set.ffe[pair][tap]);
       load_coef(4, pair, 0, 0, set.gain[pair]);

@@ -223,6 +223,11 @@ package bgt_tb_pkg;
     return int'(value);
   endfunction
 
+  // CANCEL_SHIFT fields of one pair, each shift -4 to 3 in three bits
+  function automatic int unsigned cancel_shift_pair(int pair, int echo, int next);
+    return ((unsigned'(echo) & 'h7) | ((unsigned'(next) & 'h7) << 4)) << (8 * pair);
+  endfunction
+
   // ADAPT_STEP word from one shift per unit, in mask order
   function automatic int unsigned adapt_step_word(int echo, int next, int ffe, int dfe, int gain);
     return (echo & 'h1F) | ((next & 'h1F) << 5) | ((ffe & 'h1F) << 10) | ((dfe & 'h1F) << 15) |

@@ -181,7 +181,7 @@ package bgt_tests_pkg;
   task automatic randomize_settings(bgt_tb_env env);
     env.write_reg(REG_SHAPER, (env.rng.range(0, 127)) | ((env.rng.range(-64, 63) & 'h7F) << 8));
     env.write_reg(REG_CTRL, CTRL_WARM_RESTART | env.rng.range(0, 3));
-    env.write_reg(REG_CANCEL_SHIFT, env.rng.range(0, 'hFFFF));
+    env.write_reg(REG_CANCEL_SHIFT, 32'(env.rng.next()));
     env.write_reg(REG_DESKEW, env.rng.range(0, 'hFFFF));
   endtask
 
@@ -212,7 +212,7 @@ package bgt_tests_pkg;
         env.adc_random_span = (step % 2 == 0) ? 512 : 24;
         env.ctl_phase = env.rng.range(0, 3);
         env.write_reg(REG_CTRL, CTRL_WARM_RESTART | env.rng.range(0, 3));
-        env.write_reg(REG_CANCEL_SHIFT, env.rng.range(0, 'hFFFF));
+        env.write_reg(REG_CANCEL_SHIFT, 32'(env.rng.next()));
         env.cycles(env.rng.range(100, 250));
       end
     end
@@ -675,7 +675,7 @@ package bgt_tests_pkg;
     env.write_reg(REG_DESKEW, 32'h0000_7965);
     env.expect_reg(REG_DESKEW, 32'h0000_7865);
     env.write_reg(REG_CANCEL_SHIFT, 32'hFFFF_FFFF);
-    env.expect_reg(REG_CANCEL_SHIFT, 32'h0000_FFFF);
+    env.expect_reg(REG_CANCEL_SHIFT, 32'h7777_7777);
     env.write_reg(REG_COEF_ADDR, 32'hFFFF_FFFF);
     env.expect_reg(REG_COEF_ADDR, 32'h0007_337F);
     env.write_reg(REG_COEF_WDATA, 32'hFFFF_FFFF);

@@ -189,7 +189,7 @@
     map.push_back(register_entry("AFE", -1, REG_AFE, ACCESS_RW, AFE_RESET, 32'h0001_3F7F));
     map.push_back(register_entry("SHAPER", -1, REG_SHAPER, ACCESS_RW, SHAPER_RESET, 32'h0000_7F7F));
     map.push_back(register_entry("DESKEW", -1, REG_DESKEW, ACCESS_RW, 0, 32'h0000_FFFF));
-    map.push_back(register_entry("CANCEL_SHIFT", -1, REG_CANCEL_SHIFT, ACCESS_RW, 0, 32'h0000_FFFF));
+    map.push_back(register_entry("CANCEL_SHIFT", -1, REG_CANCEL_SHIFT, ACCESS_RW, 0, 32'h7777_7777));
     map.push_back(register_entry("COEF_ADDR", -1, REG_COEF_ADDR, ACCESS_RW, 0, 32'h0007_337F));
     map.push_back(register_entry("COEF_WDATA", -1, REG_COEF_WDATA, ACCESS_RW, 0, 32'h00FF_FFFF));
     map.push_back(register_entry("COEF_RDATA", -1, REG_COEF_RDATA, ACCESS_RO, 0, 0));

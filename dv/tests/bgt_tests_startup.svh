@@ -59,12 +59,7 @@
 
   // Echo and NEXT shifts of the installation, from the coefficient file
   function automatic int unsigned cancel_shift_word(bgt_tb_env env);
-    int unsigned shift_word;
-    shift_word = 0;
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      shift_word |= (env.coefs.echo_shift[pair] | (env.coefs.next_shift[pair] << 2)) << (4 * pair);
-    end
-    return shift_word;
+    return env.coefs.cancel_shift_word();
   endfunction
 
   task automatic write_cancel_shift(bgt_tb_env env);

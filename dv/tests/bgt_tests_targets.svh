@@ -80,7 +80,6 @@
     real model;
     real mmse;
     real snr[NUM_PAIRS];
-    int unsigned shift_word;
     env.open_channel(tag, tag);
     if (!has_run_value(env, "lms_events", 0) || !has_run_value(env, "lms_gain_init", 0)) begin
       env.fail($sformatf("coefficient file %s holds no LMS run of the model", tag));
@@ -109,10 +108,7 @@
     env.ctl_phase = int'(PHASE_IDLE);
     env.reset_dut(8);
     env.write_reg(REG_AFE, (env.coefs.afe_gain << 8) | env.coefs.afe_phase);
-    shift_word = 0;
-    for (int pair = 0; pair < NUM_PAIRS; pair++)
-      shift_word |= (env.coefs.echo_shift[pair] | (env.coefs.next_shift[pair] << 2)) << (4 * pair);
-    env.write_reg(REG_CANCEL_SHIFT, shift_word);
+    env.write_reg(REG_CANCEL_SHIFT, env.coefs.cancel_shift_word());
 
     // Load the model's initial gain trim, which stands in for the gain loop
     for (int pair = 0; pair < NUM_PAIRS; pair++)
