@@ -272,8 +272,8 @@ def undo_dac_shaper(code_taps, taps):
     return out
 
 
-def echo_code_taps(rng, rms):
-    scale = rng.uniform(*LINE_ECHO_RANGE)
+def echo_code_taps(rng, rms, amplitude_range=LINE_ECHO_RANGE):
+    scale = rng.uniform(*amplitude_range)
     draws = rng.uniform(0.0, 1.0, LINE_ECHO_TAPS)
     k = np.arange(LINE_ECHO_TAPS)
     taps = np.where(k < LINE_ECHO_HEAD, draws - 0.3,
@@ -296,6 +296,7 @@ def generate_line(args):
     length = int(args.length)
     phases = parse_list(args.pair_phases, "--pair-phases")
     echo_rms = parse_list(args.echo_rms, "--echo-rms") if args.echo_rms else [None] * PAIRS
+    echo_range = parse_range(args.echo_range, "--echo-range") if args.echo_range else LINE_ECHO_RANGE
     rng = np.random.default_rng(args.seed)
 
     tables = []
@@ -307,15 +308,37 @@ def generate_line(args):
 
     # Symbol-spaced echo and NEXT, the same at every phase
     echo_levels = []
+    total_levels = []
+    peaks = []
     for rx in range(PAIRS):
-        code_taps = echo_code_taps(rng, echo_rms[rx])
+        code_taps = echo_code_taps(rng, echo_rms[rx], echo_range)
+        next_taps = [next_code_taps(rng) for _ in range(1, PAIRS)]
+        next_power = 2.0 * sum(np.sum(taps ** 2) for taps in next_taps)
+        if args.echo_next_rms:
+            echo_power = args.echo_next_rms ** 2 - next_power
+            if echo_power <= 0.0:
+                raise SystemExit(f"bgt_channel: the NEXT of pair {rx} alone exceeds --echo-next-rms")
+            code_taps *= np.sqrt(echo_power / (2.0 * np.sum(code_taps ** 2)))
         echo_levels.append(np.sqrt(2.0 * np.sum(code_taps ** 2)))
+        total_levels.append(np.sqrt(echo_levels[-1] ** 2 + next_power))
+        peaks.append(2.0 * (np.sum(np.abs(code_taps)) + sum(np.sum(np.abs(taps)) for taps in next_taps)))
         row = undo_dac_shaper(code_taps, LINE_PATH_TAPS["echo"])
         tables.append(("echo", rx, rx, np.tile(row, (PHASES, 1))))
-        for offset in range(1, PAIRS):
+        for offset, taps in zip(range(1, PAIRS), next_taps):
             source = (rx + offset) % PAIRS
-            row = undo_dac_shaper(next_code_taps(rng), LINE_PATH_TAPS["next"])
+            row = undo_dac_shaper(taps, LINE_PATH_TAPS["next"])
             tables.append(("next", rx, source, np.tile(row, (PHASES, 1))))
+
+    # Level drawn after every tap, so that the taps do not depend on it
+    if args.level_range:
+        args.level_lsb = rng.uniform(*parse_range(args.level_range, "--level-range"))
+        limit = args.peak_lsb / max(peaks)
+        if args.level_lsb > limit:
+            print(f"bgt_channel: {args.level_lsb:.2f} LSB per level lowered to {limit:.2f}, "
+                  f"because the echo plus NEXT can reach {max(peaks):.2f} levels", flush=True)
+            args.level_lsb = limit
+        print(f"bgt_channel: {args.level_lsb:.2f} LSB per level, peak at most "
+              f"{args.level_lsb * max(peaks):.0f} LSB", flush=True)
 
     for rx in range(PAIRS):
         samples = line_pulse(phases[rx] + np.arange(-4, 8), length)
@@ -323,7 +346,8 @@ def generate_line(args):
         received = np.sqrt(2.0 * np.sum(samples ** 2))
         print(f"bgt_channel: pair {rx} sampled at {phases[rx]:+.2f} UI "
               f"({samples[first]:.3f}/{samples[second]:.3f}), "
-              f"received {received:.2f} and echo {echo_levels[rx]:.2f} levels rms", flush=True)
+              f"received {received:.2f}, echo {echo_levels[rx]:.2f} and echo plus NEXT "
+              f"{total_levels[rx]:.3f} levels rms", flush=True)
     return phases, tables
 
 
@@ -332,6 +356,13 @@ def parse_list(text, name):
     if len(values) != PAIRS:
         raise SystemExit(f"bgt_channel: {name} takes {PAIRS} values")
     return values
+
+
+def parse_range(text, name):
+    values = [float(field) for field in text.split(",")]
+    if len(values) != 2 or values[0] > values[1]:
+        raise SystemExit(f"bgt_channel: {name} takes a low and a high value")
+    return tuple(values)
 
 
 def write_header(out, args, noise_rms, adc_noise_rms=None):
@@ -390,10 +421,23 @@ def main():
                              "code 0, from the centre of the partner's main raised-cosine term")
     parser.add_argument("--echo-rms", default="",
                         help="line kind: echo of each pair scaled to this rms in levels, instead of the drawn size")
+    parser.add_argument("--echo-range", default="",
+                        help="line kind: low and high echo amplitude a, instead of 0.4,0.8")
+    parser.add_argument("--echo-next-rms", type=float, default=0.0,
+                        help="line kind: echo of each pair scaled so that echo plus NEXT has this rms in levels")
+    parser.add_argument("--level-range", default="",
+                        help="line kind: draw the ADC LSB per level from this range instead of --level-lsb")
+    parser.add_argument("--peak-lsb", type=float, default=500.0,
+                        help="line kind: lower a drawn level so that echo plus NEXT stays within this many LSB")
     args = parser.parse_args()
 
-    if args.kind != "line" and (args.pair_phases or args.echo_rms):
-        parser.error("--pair-phases and --echo-rms apply to the line kind only")
+    line_options = (args.pair_phases or args.echo_rms or args.echo_range or args.echo_next_rms
+                    or args.level_range)
+    if args.kind != "line" and line_options:
+        parser.error("--pair-phases, --echo-rms, --echo-range, --echo-next-rms and --level-range "
+                     "apply to the line kind only")
+    if args.echo_rms and args.echo_next_rms:
+        parser.error("give --echo-rms or --echo-next-rms, not both")
     if args.kind == "line":
         args.pair_phases = args.pair_phases or "0,0,0,0"
         print(f"bgt_channel: line kind, {args.length:g} m, {args.level_lsb:g} LSB per level, "

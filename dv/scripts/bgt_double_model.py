@@ -32,6 +32,8 @@ GAIN_MAX = 1048567
 CANCEL_FRAC = 11
 CANCEL_DROP = 10
 CANCEL_MAX = 8388095
+CANCEL_SHIFT_MIN = -4
+CANCEL_SHIFT_MAX = 3
 DFE_FRAC = 11
 DFE_DROP = 6
 DFE_MAX = 524255
@@ -41,6 +43,11 @@ SOFT_SCALE = 256.0
 # Largest SNR change between the last two eighths of a settled LMS run, in
 # standard deviations of that change measured in the run itself
 LMS_DRIFT_SIGMAS = 3.0
+
+# Cancellation stimulus with the FFE at reset: main cursor taken as 0.75 of
+# the level at AFE gain code 32
+CANCEL_ONLY_CURSOR = 0.75
+CANCEL_ONLY_GAIN_CODE = 32
 
 # Largest FFE tap after scaling, leaving room below the used range
 FFE_TARGET = 7600.0 / 4096.0
@@ -208,7 +215,7 @@ def error_power(theta, covariance, cross):
 class Quantized:
     """Coefficients of one pair in the stored formats, and their real values."""
 
-    def __init__(self, theta):
+    def __init__(self, theta, lowest_shift=0):
         x_part = theta[:FFE_TAPS] * SOFT_SCALE
         largest = np.max(np.abs(x_part))
         taps = x_part / largest * FFE_TARGET
@@ -220,11 +227,11 @@ class Quantized:
         self.gain = clamp(int(round(gain * (1 << (GAIN_FRAC + GAIN_DROP)))), 0, GAIN_MAX)
 
         echo = -theta[ECHO_BASE:NEXT_BASE]
-        self.echo_shift = shift_for(np.max(np.abs(echo)))
+        self.echo_shift = shift_for(np.max(np.abs(echo)), lowest_shift)
         self.echo = [cancel_word(w, self.echo_shift) for w in echo]
 
         nxt = -theta[NEXT_BASE:DFE_BASE]
-        self.next_shift = shift_for(np.max(np.abs(nxt)))
+        self.next_shift = shift_for(np.max(np.abs(nxt)), lowest_shift)
         self.next = [cancel_word(v, self.next_shift) for v in nxt]
 
         dfe = -theta[DFE_BASE:]
@@ -244,11 +251,11 @@ class Quantized:
         return out
 
 
-def shift_for(largest):
-    for shift in range(4):
+def shift_for(largest, lowest=0):
+    for shift in range(lowest, CANCEL_SHIFT_MAX + 1):
         if largest * 2.0 ** (CANCEL_FRAC - shift) <= USED_MAX - 1:
             return shift
-    return 3
+    return CANCEL_SHIFT_MAX
 
 
 def cancel_word(value, shift):
@@ -308,7 +315,7 @@ def best_delay(problem, centre):
     return results[0]
 
 
-def design_pair(channel, pair, position, gain, shaper):
+def design_pair(channel, pair, position, gain, shaper, lowest_shift=0):
     problem = PairProblem(channel, pair, position, gain, shaper)
     centre = int(np.argmax(np.abs(problem.partner[pair])))
     delay, mse, theta, covariance, cross = best_delay(problem, centre)
@@ -318,7 +325,7 @@ def design_pair(channel, pair, position, gain, shaper):
     theta = theta / bias
     snr = SYMBOL_POWER / mse - 1.0
 
-    quantized = Quantized(theta)
+    quantized = Quantized(theta, lowest_shift)
     theta_q = quantized.theta()
     snr_q = SYMBOL_POWER / error_power(theta_q, covariance, cross)
     return {
@@ -368,6 +375,85 @@ def cancel_metrics(design):
         "cancel_ratio_no_adc_db": db(power_in / echo_only),
         "coef_quant_share_pct": 100.0 * coef_quant / total,
     }
+
+
+class CancelOnly:
+    """Ideal echo and NEXT of one pair with the FFE at reset and the partner's levels at 256 and 512."""
+
+    def __init__(self, channel, pair, shaper, lowest_shift):
+        problem = PairProblem(channel, pair, 0, 1.0, shaper, noise_on=False)
+        level_lsb = channel.header[("level_lsb", 0)]
+        self.gain = clamp(int(round(SOFT_SCALE / (CANCEL_ONLY_CURSOR * level_lsb) * (1 << (GAIN_FRAC + GAIN_DROP)))),
+                          0, GAIN_MAX)
+        used_gain = rnd(self.gain, GAIN_DROP) / (1 << GAIN_FRAC)
+        self.ffe = [0] * FFE_TAPS
+        self.ffe[FFE_CURSOR] = 1 << (FFE_FRAC + FFE_DROP)
+        self.dfe = [0] * DFE_TAPS
+
+        # Echo and NEXT in levels at the FFE output, by lag of the TX code
+        responses = {source: used_gain * problem.local[source] / SOFT_SCALE for source in range(PAIRS)}
+        echo = window(responses[pair], EC_TAPS)
+        nxt = np.concatenate([window(responses[source], NEXT_TAPS) for source in problem.next_sources])
+        self.echo_shift = shift_for(np.max(np.abs(echo)), lowest_shift)
+        self.next_shift = shift_for(np.max(np.abs(nxt)), lowest_shift)
+        self.echo = [used_word(w, self.echo_shift) for w in echo]
+        self.next = [used_word(v, self.next_shift) for v in nxt]
+
+        # Residual: coefficient rounding, lags outside the windows, and the
+        # rounding of f and y, each a uniform error of one soft LSB
+        self.power_in = SYMBOL_POWER * sum(np.sum(response ** 2) for response in responses.values())
+        loaded = np.concatenate((np.array(self.echo), np.array(self.next)))
+        used = np.array([rnd(word, CANCEL_DROP) for word in loaded], dtype=float)
+        scale = np.concatenate((np.full(EC_TAPS, 2.0 ** (self.echo_shift - CANCEL_FRAC)),
+                                np.full(NEXT_FILTERS * NEXT_TAPS, 2.0 ** (self.next_shift - CANCEL_FRAC))))
+        self.coef_error = SYMBOL_POWER * np.sum((np.concatenate((echo, nxt)) - used * scale) ** 2)
+        covered = np.sum(echo ** 2) + np.sum(nxt ** 2)
+        self.uncovered = self.power_in - SYMBOL_POWER * covered
+        self.rounding = 2.0 / 12.0 / SOFT_SCALE ** 2
+        for shift in (self.echo_shift, self.next_shift):
+            if shift < 0:
+                self.rounding += 2.0 ** (-2 * CANCEL_FRAC) / 12.0
+
+    def metrics(self):
+        residual = self.coef_error + max(self.uncovered, 0.0) + self.rounding
+        return {
+            "echo_in_db": db(self.power_in),
+            "echo_next_rms": float(np.sqrt(self.power_in)),
+            "residual_coef_quant_db": db(self.coef_error),
+            "residual_total_db": db(residual),
+            "cancel_ratio_no_adc_db": db(self.power_in / residual),
+            "coef_quant_share_pct": 100.0 * self.coef_error / residual,
+        }
+
+
+def window(response, taps):
+    out = np.zeros(taps)
+    available = response[WINDOW_START:WINDOW_START + taps]
+    out[:len(available)] = available
+    return out
+
+
+def used_word(value, shift):
+    used = clamp(int(round(value * 2.0 ** (CANCEL_FRAC - shift))), -USED_MAX, USED_MAX)
+    return used << CANCEL_DROP
+
+
+def cancel_only(args, channel, shaper):
+    designs = []
+    metrics = []
+    for pair in range(PAIRS):
+        quantized = CancelOnly(channel, pair, shaper, args.lowest_shift)
+        values = quantized.metrics()
+        designs.append({"quantized": quantized, "delay": 0})
+        metrics.append(values)
+        print(f"bgt_double_model: pair {pair} echo plus NEXT {values['echo_next_rms']:.3f} levels rms "
+              f"at the FFE output, shifts {quantized.echo_shift}/{quantized.next_shift}, "
+              f"gain trim {quantized.gain}, residual {values['residual_total_db']:.1f} dB, "
+              f"cancellation {values['cancel_ratio_no_adc_db']:.2f} dB "
+              f"(coefficient rounding {values['coef_quant_share_pct']:.1f} % of the residual)", flush=True)
+    write_coefficients(args.out, 0, CANCEL_ONLY_GAIN_CODE, designs, [0] * PAIRS, metrics, [])
+    print(f"bgt_double_model: wrote {args.out}", flush=True)
+    return 0
 
 
 def write_coefficients(path, phase, gain_code, designs, deskews, metrics, run_lines):
@@ -485,11 +571,18 @@ def main():
                         help="replace one schedule entry by its STEP_CTRL and STEP_SHIFT words")
     parser.add_argument("--ser-symbols", type=int, default=0,
                         help="count PAM5 decision errors over this many symbols per pair")
+    parser.add_argument("--lowest-shift", type=int, default=0, choices=range(CANCEL_SHIFT_MIN, 1),
+                        help="lowest echo and NEXT output shift that the shift rule may choose")
+    parser.add_argument("--cancel-only", action="store_true",
+                        help="no MMSE design: FFE at reset, gain trim for a cursor of 0.75 level, and the "
+                             "echo and NEXT responses rounded to the used coefficients")
     args = parser.parse_args()
 
     channel = Channel(args.channel)
     shaper = (args.shaper_main / 128.0, args.shaper_post / 128.0)
     print(f"bgt_double_model: {args.channel}", flush=True)
+    if args.cancel_only:
+        return cancel_only(args, channel, shaper)
 
     # Pick the sampling phase with the best worst-pair SNR
     phases = range(0, PHASES, 8) if args.phase < 0 else [args.phase]
@@ -506,7 +599,7 @@ def main():
     gain = 2.0 ** ((code - 32) / 16.0)
     print(f"bgt_double_model: AFE phase {phase}, gain code {code}", flush=True)
 
-    designs = [design_pair(channel, pair, position, gain, shaper) for pair in range(PAIRS)]
+    designs = [design_pair(channel, pair, position, gain, shaper, args.lowest_shift) for pair in range(PAIRS)]
     latest = max(design["delay"] for design in designs)
     deskews = [latest - design["delay"] for design in designs]
     if max(deskews) > DESKEW_MAX:
