@@ -89,13 +89,28 @@ LINE_FILES := $(foreach tag,$(LINE_CHANNELS),$(CHANNEL_DIR)/channel_$(tag).txt)
 LINE_DESIGNS := $(foreach tag,$(LINE_CHANNELS),$(CHANNEL_DIR)/coef_$(tag).txt)
 DESIGN_FILES += $(LINE_DESIGNS)
 
+# Line channels of the weak-echo cancellation tests: echo size and seed. The
+# level is drawn from 70 to 90 LSB per level and lowered where echo plus NEXT
+# could pass 500 LSB. The coefficients are the exact responses rounded to the
+# used values, with the shifts chosen down to -4.
+CANCEL_CHANNELS := cancel_weak_1 cancel_weak_2 cancel_strong_1 cancel_strong_2 cancel_floor cancel_adapt
+CANCEL_ARGS_cancel_weak_1 := --echo-range 0.2,0.3 --seed 531
+CANCEL_ARGS_cancel_weak_2 := --echo-range 0.2,0.3 --seed 532
+CANCEL_ARGS_cancel_strong_1 := --seed 533
+CANCEL_ARGS_cancel_strong_2 := --seed 534
+CANCEL_ARGS_cancel_floor := --echo-next-rms 0.217 --seed 535
+CANCEL_ARGS_cancel_adapt := --echo-rms 0.65,0.65,0.65,0.65 --seed 536
+CANCEL_FILES := $(foreach tag,$(CANCEL_CHANNELS),$(CHANNEL_DIR)/channel_$(tag).txt)
+CANCEL_DESIGNS := $(foreach tag,$(CANCEL_CHANNELS),$(CHANNEL_DIR)/coef_$(tag).txt)
+DESIGN_FILES += $(CANCEL_DESIGNS)
+
 TEST_TIMES := tests/bgt_test_times.txt
 LONG_LIST := tests/bgt_test_list_long.txt
 RUN_TESTS = $(PYTHON) scripts/bgt_run_tests.py --binary $(BINARY) --list tests/bgt_test_list.txt \
   --known tests/known_failures.txt --jobs $(JOBS)
 
 .PHONY: all build channels test long study clean
-.SECONDARY: $(CHANNEL_FILES) $(LINE_FILES)
+.SECONDARY: $(CHANNEL_FILES) $(LINE_FILES) $(CANCEL_FILES)
 
 all: test
 
@@ -140,6 +155,12 @@ $(LINE_FILES): $(CHANNEL_DIR)/channel_%.txt: scripts/bgt_channel.py
 # Designed at AFE phase 0, where the interpolator starts
 $(LINE_DESIGNS): $(CHANNEL_DIR)/coef_%.txt: $(CHANNEL_DIR)/channel_%.txt $(MODEL_SCRIPTS)
 	@$(PYTHON) scripts/bgt_double_model.py --channel $< --phase 0 --out $@
+
+$(CANCEL_FILES): $(CHANNEL_DIR)/channel_%.txt: scripts/bgt_channel.py
+	@$(PYTHON) scripts/bgt_channel.py --kind line --length 0 --level-range 70,90 $(CANCEL_ARGS_$*) --out $@
+
+$(CANCEL_DESIGNS): $(CHANNEL_DIR)/coef_%.txt: $(CHANNEL_DIR)/channel_%.txt $(MODEL_SCRIPTS)
+	@$(PYTHON) scripts/bgt_double_model.py --channel $< --cancel-only --lowest-shift -4 --out $@
 
 $(CHANNEL_DIR)/coef_0m_fs.txt: $(CHANNEL_DIR)/channel_0m.txt $(MODEL_SCRIPTS)
 	@$(PYTHON) scripts/bgt_double_model.py --channel $< --full-scale --out $@

@@ -907,6 +907,7 @@ package bgt_tests_pkg;
 
   `include "bgt_tests_adapt.svh"
   `include "bgt_tests_targets.svh"
+  `include "bgt_tests_cancel.svh"
   `include "bgt_tests_startup.svh"
   `include "bgt_tests_regs.svh"
   `include "bgt_tests_apb.svh"
@@ -977,6 +978,7 @@ package bgt_tests_pkg;
       "full_scale_0m": test_full_scale(env);
       "echo_edge": test_echo_edge(env);
       "echo_cancel_0m": test_echo_cancel(env);
+      "echo_cancel_weak", "echo_cancel_strong": test_cancel_draws(env, name);
       "deskew_sweep": test_deskew_sweep(env);
       "deskew_change": test_deskew_change(env);
       "training_symbols": test_training(env);
@@ -991,6 +993,7 @@ package bgt_tests_pkg;
       "adapt_all_0m": test_adapt_all(env, "0m");
       "adapt_all_100m": test_adapt_all(env, "100m");
       "adapt_residual": test_adapt_residual(env);
+      "adapt_residual_weak": test_adapt_residual_weak(env);
       "adapt_freeze": test_adapt_freeze(env);
       "adapt_clamps": test_adapt_clamps(env);
       "adapt_lms_0m": test_adapt_lms(env, "0m");
