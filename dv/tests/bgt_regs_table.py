@@ -8,9 +8,11 @@ import subprocess
 import sys
 import tempfile
 
-# Offsets are evaluated for every schedule step, fields for every adaptation unit, and
-# fields with a role and a phase for both roles and every phase but IDLE
+# Offsets are evaluated for every schedule step, pair fields for every pair, other
+# fields for every adaptation unit, and fields with a role and a phase for both roles
+# and every phase but IDLE. A pair field past pair 3 can shift beyond 32 bits.
 OFFSET_INDICES = 16
+PAIR_INDICES = 4
 FIELD_INDICES = 5
 ROLE_PHASE_INDICES = [(role, phase) for role in range(2) for phase in range(1, 4)]
 
@@ -33,7 +35,7 @@ def read_macros(path):
         if arguments is None:
             plain.append(name)
         elif len([item for item in arguments.split(",") if item.strip()]) == 1:
-            indexed.append(name)
+            indexed.append((name, arguments.strip()))
         elif len(arguments.split(",")) == 2 and name.endswith(("_SHIFT", "_MASK")):
             paired.append(name)
         else:
@@ -45,8 +47,13 @@ def write_program(header, plain, indexed, paired):
     lines = ["#include <stdio.h>", f'#include "{os.path.abspath(header)}"', "", "int main(void)", "{"]
     for name in plain:
         lines.append(f'  printf("{name} %lu\\n", (unsigned long)({name}));')
-    for name in indexed:
-        count = OFFSET_INDICES if name.endswith("_OFFSET") else FIELD_INDICES
+    for name, argument in indexed:
+        if name.endswith("_OFFSET"):
+            count = OFFSET_INDICES
+        elif argument == "p":
+            count = PAIR_INDICES
+        else:
+            count = FIELD_INDICES
         for index in range(count):
             lines.append(f'  printf("{name}({index}) %lu\\n", (unsigned long)({name}({index})));')
     for name in paired:
