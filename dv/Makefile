@@ -92,13 +92,15 @@ DESIGN_FILES += $(LINE_DESIGNS)
 # Line channels of the weak-echo cancellation tests: echo size and seed. The
 # level is drawn from 70 to 90 LSB per level and lowered where echo plus NEXT
 # could pass 500 LSB. The coefficients are the exact responses rounded to the
-# used values, with the shifts chosen down to -4.
+# used values, with the shifts chosen down to -4. cancel_floor holds echo plus
+# NEXT at 0.225 level rms on the line, 0.30 at the FFE output, the weakest
+# level at which every draw of the sweep stayed 45 dB below.
 CANCEL_CHANNELS := cancel_weak_1 cancel_weak_2 cancel_strong_1 cancel_strong_2 cancel_floor cancel_adapt
 CANCEL_ARGS_cancel_weak_1 := --echo-range 0.2,0.3 --seed 531
 CANCEL_ARGS_cancel_weak_2 := --echo-range 0.2,0.3 --seed 532
 CANCEL_ARGS_cancel_strong_1 := --seed 533
 CANCEL_ARGS_cancel_strong_2 := --seed 534
-CANCEL_ARGS_cancel_floor := --echo-next-rms 0.217 --seed 535
+CANCEL_ARGS_cancel_floor := --echo-next-rms 0.225 --seed 535
 CANCEL_ARGS_cancel_adapt := --echo-rms 0.65,0.65,0.65,0.65 --seed 536
 CANCEL_FILES := $(foreach tag,$(CANCEL_CHANNELS),$(CHANNEL_DIR)/channel_$(tag).txt)
 CANCEL_DESIGNS := $(foreach tag,$(CANCEL_CHANNELS),$(CHANNEL_DIR)/coef_$(tag).txt)

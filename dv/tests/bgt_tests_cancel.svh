@@ -27,8 +27,8 @@
     endcase
   endfunction
 
-  // Check the shift rule on the loaded words: the largest used value fits, and
-  // at one shift lower it would not, unless the shift is already the lowest
+  // Check the shift rule on the loaded words. The largest used value must fit,
+  // and at one shift lower it must not, unless the shift is already the lowest.
   function automatic void check_shift_rule(bgt_tb_env env, int pair, string unit, int shift, int largest);
     env.check(largest <= CANCEL_USED_LIMIT, $sformatf(
               "pair %0d %s: largest used coefficient %0d is above %0d", pair, unit, largest,
@@ -120,8 +120,9 @@
         draws++;
         if (ratio >= CANCEL_TARGET_DB) passed++;
         summary.push_back($sformatf(
-                          "%-16s %4d %12.3f %10d %10d %10.2f %10.2f", tags[index], pair, level,
-                          env.coefs.echo_shift[pair], env.coefs.next_shift[pair], ratio,
+                          "%-16s %4d %11.3f %11s %11s %10.2f %10.2f", tags[index], pair, level,
+                          $sformatf("%0d", env.coefs.echo_shift[pair]),
+                          $sformatf("%0d", env.coefs.next_shift[pair]), ratio,
                           env.coefs.get_metric("cancel_ratio_no_adc_db", pair)));
       end
     end
