@@ -72,6 +72,11 @@ transfer.
      - residual echo plus NEXT at 0 m with ideal loaded coefficients, the
        partner silent and no noise, printed against the 45 dB target together
        with the coefficient-quantization share
+   * - ``echo_cancel_weak``, ``echo_cancel_strong``
+     - residual echo plus NEXT of the weak-echo line channels (see
+       `Weak echoes`_) with the exact responses loaded and every unit frozen,
+       negative output shifts written and read back, each draw printed
+       against the 45 dB target
    * - ``deskew_sweep``
      - every deskew value on every pair, decisions aligned with the partner's
        symbols
@@ -132,6 +137,10 @@ coefficient reads.
    * - ``adapt_residual``
      - echo and NEXT adapting from the residual with the partner silent at 0 m,
        from zero coefficients, against the 45 dB target
+   * - ``adapt_residual_weak``
+     - echo and NEXT adapting from the residual on the 0.65 level rms line
+       echo of `Weak echoes`_, from zero coefficients, with negative output
+       shifts and the step shifts lowered by them, against the 45 dB target
    * - ``adapt_freeze``
      - frozen coefficients never change (every coefficient read back), loads in
        traffic while adapting
@@ -521,6 +530,198 @@ SILENT, in every one of four or five runs at neighbouring phases and other
 seeds, so the testbench does not reproduce those reports. Those tests stay in
 the list with the reported configuration, because they check the same
 start-ups after a change of the start-up rules.
+
+Weak echoes
+-----------
+
+The weak-echo tests measure the residual echo plus NEXT of a reported
+stimulus: the 0 m line of the start-up reports with the partner silent and no
+noise, so that each ADC sample is ``round(A (echo + NEXT))`` with the echo and
+NEXT tap laws of the line kind above. ``bgt_channel.py --kind line`` has four
+options for it:
+
+* ``--echo-range`` sets the range of the echo amplitude ``a``, 0.4 to 0.8
+  unless given.
+* ``--echo-next-rms`` scales each pair's echo so that echo plus NEXT has the
+  given rms in levels on the line.
+* ``--level-range`` draws ``A`` after every tap, so the taps do not depend on
+  it.
+* ``--peak-lsb`` (500) lowers a drawn ``A`` where ``2 A (sum |he| + sum
+  |hn|)``, the largest sample that the taps can give, would pass that many
+  LSB.
+
+``bgt_double_model.py --cancel-only`` writes the coefficient file. The FFE
+keeps its reset value (main tap 1.0), the AFE code is 32 and the gain trim is
+``G = 256 / (0.75 A)`` in u20.16, so that the partner's levels would sit at
+256 and 512 soft LSB. Each echo and NEXT coefficient is the response on the TX
+code times ``A g``, rounded to the nearest used value, and each shift follows
+the rule of the specification from ``--lowest-shift`` upwards (-4 for these
+files). Without ``--lowest-shift`` the rule starts at 0, so the other
+coefficient files keep their shifts. ``cmp`` shows that ``coef_0m.txt``,
+``coef_edge.txt`` and ``coef_line_sparse_rail_0m.txt`` are the same as before
+the option, and the channel generator writes the same files for the cable and
+line channels.
+
+The script also predicts the residual from its parts: the coefficient
+rounding, the response outside the canceller windows, the rounding of ``f``
+and of ``y`` to one soft LSB (2.5e-6 level squared together), and the rounding
+of each estimate below shift 0. The tests print this prediction in the model
+column. It shows what the measurement should give and is not checked.
+
+Each test resets the block, sets ADAPT_CTRL.SOFTWARE, loads every coefficient
+over APB, writes AFE with GAIN_OVERRIDE, reads CANCEL_SHIFT back and checks
+that every loaded shift follows the rule. The echo power is that of ``g``
+times echo plus NEXT at the ADC and the residual that of ``y - g (x - echo)``,
+both rebuilt from the ADC input in the testbench, so the ADC's quantization is
+excluded. Every pair is one draw, measured over 3,000 cycles after 300 cycles
+of settling. The scoreboard compares every RX symbol with the reference model
+throughout.
+
+.. list-table:: Weak-echo channels
+   :header-rows: 1
+
+   * - Channel
+     - Seed
+     - Echo
+     - LSB per level
+     - Echo plus NEXT at the FFE output (level rms)
+     - Shifts (echo, NEXT)
+   * - ``cancel_weak_1``
+     - 531
+     - ``a`` from 0.2 to 0.3
+     - 76.21
+     - 0.367 to 0.553
+     - -4, -4
+   * - ``cancel_weak_2``
+     - 532
+     - ``a`` from 0.2 to 0.3
+     - 89.46
+     - 0.384 to 0.528
+     - -4, -4
+   * - ``cancel_floor``
+     - 535
+     - echo plus NEXT 0.225 on the line
+     - 75.29
+     - 0.300
+     - -4, -4
+   * - ``cancel_strong_1``
+     - 533
+     - ``a`` from 0.4 to 0.8
+     - 86.05 (88.24 drawn)
+     - 0.722 to 1.252
+     - -3 or -2, -4
+   * - ``cancel_strong_2``
+     - 534
+     - ``a`` from 0.4 to 0.8
+     - 86.59
+     - 0.763 to 1.362
+     - -3 or -2, -4
+   * - ``cancel_adapt``
+     - 536
+     - echo 0.65 on the line
+     - 87.94
+     - 0.871 to 0.873
+     - -3, -4
+
+``echo_cancel_weak`` runs ``cancel_weak_1``, ``cancel_weak_2`` and
+``cancel_floor`` with FREEZE.GLOBAL set before the loads, and
+``echo_cancel_strong`` runs the two strong channels in the same way. The
+plusarg ``+CANCEL_CHANNELS=tag,tag`` replaces the channel list of either test,
+which is how the sweep below was run.
+
+``adapt_residual_weak`` loads ``cancel_adapt`` with zero echo and NEXT
+coefficients and adapts both from the residual (ADAPT_CTRL 0x8000_0103) at
+step shifts 7, 9 and 10 for 6,000, 8,000 and 14,000 cycles. Each step is
+lowered by ``-S`` of its unit, as the specification requires for a shift below
+0, so the echo runs at 4, 6 and 7 and the NEXT at 3, 5 and 6. Where the pairs
+of a unit have different shifts, the test lowers by the least negative one, so
+that no pair takes a larger step in level units than at shift 0. The residual
+is then measured over 3,000 cycles with the cancellers still adapting.
+
+Weakest echo
+~~~~~~~~~~~~
+
+The weakest echo that ideal coefficients cancel by 45 dB was found by running
+``echo_cancel_weak`` on extra channels outside the suite, with the shifts of
+the rule. Fixed amplitudes ``a`` of 0.05 to 0.2 (seed 801) gave 0.12 to 0.33
+level rms of echo plus NEXT at the FFE output and 37.2 to 46.2 dB. Channels
+scaled to 0.26 to 0.32 level rms at the FFE output in steps of 0.01 (seeds 811
+and 812, eight draws per level) gave the following.
+
+.. list-table:: Residual against the level, ideal coefficients
+   :header-rows: 1
+
+   * - Echo plus NEXT at the FFE output (level rms)
+     - Draws at least 45 dB below
+     - Measured (dB)
+     - Predicted (dB)
+   * - 0.26
+     - 0 of 8
+     - 43.93 to 44.28
+     - 44.13 to 44.14
+   * - 0.27
+     - 0 of 8
+     - 44.24 to 44.58
+     - 44.46 to 44.47
+   * - 0.28
+     - 0 of 8
+     - 44.49 to 44.99
+     - 44.77 to 44.79
+   * - 0.29
+     - 6 of 8
+     - 44.89 to 45.33
+     - 45.08 to 45.09
+   * - 0.30
+     - 8 of 8
+     - 45.20 to 45.64
+     - 45.37 to 45.38
+   * - 0.31
+     - 8 of 8
+     - 45.45 to 45.77
+     - 45.66 to 45.67
+   * - 0.32
+     - 8 of 8
+     - 45.59 to 46.09
+     - 45.93 to 45.94
+
+The weakest level at which every draw stays 45 dB below is 0.30 level rms of
+echo plus NEXT at the FFE output (0.225 on the line). The residual there is
+almost all rounding of ``f`` and ``y``, and the coefficient rounding at shift
+-4 is about 1 % of it, so no shift can move this level. A draw of 3,000
+cycles lies within 0.3 dB of the prediction. ``cancel_floor`` holds four
+draws at this level.
+
+With the shifts held at 0, as the rule chose them before the shift could go
+below 0, the same binary gave 41.58 to 45.73 dB on the eight weak draws, 47.32
+to 52.70 dB on the eight strong draws and 48.77 to 49.56 dB on
+``cancel_adapt``.
+
+.. list-table:: Weak-echo results, seeds of the test list
+   :header-rows: 1
+
+   * - Test
+     - Draws
+     - Below the input (dB)
+     - Predicted (dB)
+   * - ``echo_cancel_weak``, ``a`` from 0.2 to 0.3
+     - 8 of 8 at least 45 dB
+     - 47.28 to 50.74
+     - 47.14 to 50.68
+   * - ``echo_cancel_weak``, 0.30 level rms
+     - 4 of 4
+     - 45.25 to 45.55
+     - 45.37 to 45.38
+   * - ``echo_cancel_strong``
+     - 8 of 8
+     - 52.78 to 58.37
+     - 52.94 to 58.22
+   * - ``adapt_residual_weak``, after 28,000 cycles of adaptation
+     - 4 of 4
+     - 53.04 to 53.29
+     - 54.58 to 54.59 with ideal coefficients
+
+The scoreboard found no mismatch in any of these runs (960,958, 640,838 and
+1,175,901 checks).
 
 Start-up study
 --------------

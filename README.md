@@ -151,6 +151,10 @@ The figures come from one `make test` run of the current design (seeds of
 | Residual echo plus NEXT at 0 m, ideal coefficients, ADC quantization excluded | 45 dB below input | 53.8 to 55.8 dB (45.4 to 45.5 dB with ADC quantization counted) | `make test` (`echo_cancel_0m`) |
 | Coefficient-quantization share of that residual | | 5.5 to 9.5 % | `make test` (`echo_cancel_0m`) |
 | Residual echo plus NEXT at 0 m after adaptation, ADC quantization excluded | 45 dB below input | 48.5 to 49.7 dB (all units adapting), 48.4 to 50.8 dB (echo and NEXT from the residual, partner silent) | `make test` (`adapt_all_0m`, `adapt_residual`) |
+| Residual echo plus NEXT at 0 m, ideal coefficients, weak line echoes (`a` from 0.2 to 0.3, 0.37 to 0.55 level rms at the FFE output), ADC quantization excluded | 45 dB below input | 47.28 to 50.74 dB over 8 draws, with echo and NEXT shifts of -4 (41.58 to 45.73 dB with the shifts at 0) | `make test` (`echo_cancel_weak`) |
+| The same at 0.30 level rms, the weakest level at which every draw of the sweep stayed 45 dB below | 45 dB below input | 45.25 to 45.55 dB over 4 draws | `make test` (`echo_cancel_weak`) |
+| The same, `a` from 0.4 to 0.8 (0.72 to 1.39 level rms) | 45 dB below input | 52.78 to 58.37 dB over 8 draws, shifts -3 or -2 and -4 | `make test` (`echo_cancel_strong`) |
+| Residual echo plus NEXT after adaptation from the residual, line echo of 0.65 level rms, shifts -3 and -4, step shifts lowered by them | 45 dB below input | 53.04 to 53.29 dB | `make test` (`adapt_residual_weak`) |
 | Slicer SNR after software-driven adaptation at 100 m, against the MMSE figure | within 0.5 dB | 0.22 to 0.35 dB lower | `make test` (`adapt_all_100m`) |
 | Slicer SNR after software-driven adaptation at 0 m, against the MMSE figure | within 0.5 dB | 0.44 to 0.60 dB lower (missed, see known issues) | `make test` (`adapt_all_0m`) |
 | Steady-state slicer SNR after a start-up from reset through the follower schedule of the LMS model, against that model, 0 m | within 0.5 dB | -0.43 to +0.12 dB (38.15 to 38.70 dB against 38.39 to 38.82 dB) | `make test` (`adapt_lms_0m`) |
@@ -186,7 +190,10 @@ settings of `make -C dv long` (its channel and model files and `+LONG`), about
 15 minutes of simulation. The start-up of both roles at 100 m and the
 steady-state SNR against the double-precision LMS model at 50 m and 100 m are
 not met or not measured yet (see known issues). The six rows against the LMS
-model come from runs of those tests alone on the same design and seeds.
+model come from runs of those tests alone on the same design and seeds. The
+four weak-echo rows come from runs of those tests alone on the design with
+the shift range of -4 to 3, and the test plan gives the sweep behind the
+0.30 level rms figure.
 
 `make formal` proves eight properties by k-induction (deskew mapping and
 order, the phase command's slew and slip count, the event counter, the APB
