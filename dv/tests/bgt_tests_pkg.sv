@@ -181,7 +181,7 @@ package bgt_tests_pkg;
   task automatic randomize_settings(bgt_tb_env env);
     env.write_reg(REG_SHAPER, (env.rng.range(0, 127)) | ((env.rng.range(-64, 63) & 'h7F) << 8));
     env.write_reg(REG_CTRL, CTRL_WARM_RESTART | env.rng.range(0, 3));
-    env.write_reg(REG_CANCEL_SHIFT, env.rng.range(0, 'hFFFF));
+    env.write_reg(REG_CANCEL_SHIFT, 32'(env.rng.next()));
     env.write_reg(REG_DESKEW, env.rng.range(0, 'hFFFF));
   endtask
 
@@ -212,7 +212,7 @@ package bgt_tests_pkg;
         env.adc_random_span = (step % 2 == 0) ? 512 : 24;
         env.ctl_phase = env.rng.range(0, 3);
         env.write_reg(REG_CTRL, CTRL_WARM_RESTART | env.rng.range(0, 3));
-        env.write_reg(REG_CANCEL_SHIFT, env.rng.range(0, 'hFFFF));
+        env.write_reg(REG_CANCEL_SHIFT, 32'(env.rng.next()));
         env.cycles(env.rng.range(100, 250));
       end
     end
@@ -675,7 +675,7 @@ package bgt_tests_pkg;
     env.write_reg(REG_DESKEW, 32'h0000_7965);
     env.expect_reg(REG_DESKEW, 32'h0000_7865);
     env.write_reg(REG_CANCEL_SHIFT, 32'hFFFF_FFFF);
-    env.expect_reg(REG_CANCEL_SHIFT, 32'h0000_FFFF);
+    env.expect_reg(REG_CANCEL_SHIFT, 32'h7777_7777);
     env.write_reg(REG_COEF_ADDR, 32'hFFFF_FFFF);
     env.expect_reg(REG_COEF_ADDR, 32'h0007_337F);
     env.write_reg(REG_COEF_WDATA, 32'hFFFF_FFFF);
@@ -907,6 +907,7 @@ package bgt_tests_pkg;
 
   `include "bgt_tests_adapt.svh"
   `include "bgt_tests_targets.svh"
+  `include "bgt_tests_cancel.svh"
   `include "bgt_tests_startup.svh"
   `include "bgt_tests_regs.svh"
   `include "bgt_tests_apb.svh"
@@ -977,6 +978,7 @@ package bgt_tests_pkg;
       "full_scale_0m": test_full_scale(env);
       "echo_edge": test_echo_edge(env);
       "echo_cancel_0m": test_echo_cancel(env);
+      "echo_cancel_weak", "echo_cancel_strong": test_cancel_draws(env, name);
       "deskew_sweep": test_deskew_sweep(env);
       "deskew_change": test_deskew_change(env);
       "training_symbols": test_training(env);
@@ -991,6 +993,7 @@ package bgt_tests_pkg;
       "adapt_all_0m": test_adapt_all(env, "0m");
       "adapt_all_100m": test_adapt_all(env, "100m");
       "adapt_residual": test_adapt_residual(env);
+      "adapt_residual_weak": test_adapt_residual_weak(env);
       "adapt_freeze": test_adapt_freeze(env);
       "adapt_clamps": test_adapt_clamps(env);
       "adapt_lms_0m": test_adapt_lms(env, "0m");
