@@ -1320,7 +1320,11 @@ figures prints it against its target.
      - the same channel and noise as the model, at 0 m, 50 m and 100 m
      - within 0.5 dB of a double-precision model of the same architecture
    * - Residual echo plus NEXT
-     - steady state on 0 m cable, the ADC's quantization excluded
+     - steady state on 0 m cable, the ADC's quantization excluded, echo plus
+       NEXT of at least 0.3 level rms at the FFE output, and the output
+       shifts set by the rule of `Echo and NEXT cancellers`_. Below that
+       level the rounding of ``f`` and ``y`` to 1/256 level alone is less
+       than 45 dB below the echo
      - at least 45 dB below the canceller's input echo power
    * - Loc_rcvr_status OK
      - both roles, with 150 ppm between the two clocks

@@ -101,7 +101,7 @@ CANCEL_ARGS_cancel_weak_2 := --echo-range 0.2,0.3 --seed 532
 CANCEL_ARGS_cancel_strong_1 := --seed 533
 CANCEL_ARGS_cancel_strong_2 := --seed 534
 CANCEL_ARGS_cancel_floor := --echo-next-rms 0.225 --seed 535
-CANCEL_ARGS_cancel_adapt := --echo-rms 0.65,0.65,0.65,0.65 --seed 536
+CANCEL_ARGS_cancel_adapt := --echo-rms 0.4875,0.4875,0.4875,0.4875 --seed 536
 CANCEL_FILES := $(foreach tag,$(CANCEL_CHANNELS),$(CHANNEL_DIR)/channel_$(tag).txt)
 CANCEL_DESIGNS := $(foreach tag,$(CANCEL_CHANNELS),$(CHANNEL_DIR)/coef_$(tag).txt)
 DESIGN_FILES += $(CANCEL_DESIGNS)
