@@ -751,9 +751,41 @@ RESET_REGISTERS = {
     "signal": (0x0080_0000, 0x0080_0000),
     "far_end_level": 0x0019_0000,
     "mse_gate": 0x0020_4D5C,
+    # Blind error of the study only, for the steps with STEP_CTRL[7] set: kind, units (FFE 4, DFE 8,
+    # gain trim 16) and the reliability limit in levels times 256
+    "blind_kind": 0,
+    "blind_units": 0x0C,
+    "blind_limit": 128,
+    "sato_level": 512,
+    "cma_radius": 1024,
     "schedule": RESET_SCHEDULE,
     "sched_start": RESET_SCHED_START,
 }
+
+# Blind error kinds of the study
+BLIND_SATO = 0
+BLIND_CMA = 1
+BLIND_STOP_AND_GO = 2
+BLIND_RELIABLE = 3
+
+
+def blind_error(y, e, regs):
+    """Error of the FFE, DFE and gain trim in a blind step, from the slicer input and error.
+    The training set gives E[a**2] / E[|a|] = 2 for the Sato level (sato_level 512) and
+    E[a**4] / E[a**2] = 4 for the constant modulus (cma_radius 1024), both in 1/256 units."""
+    kind = regs["blind_kind"]
+    level = regs["sato_level"] / 256.0
+    sato = y - np.where(y >= 0.0, level, -level)
+    if kind == BLIND_SATO:
+        return sato
+    if kind == BLIND_CMA:
+        # Divide by 4 so that the slope at the training levels is 2 with R = 4, and clamp to the error range
+        radius = regs["cma_radius"] / 256.0
+        return np.clip(y * (y * y - radius) / 4.0, SUM_LOW, SUM_HIGH)
+    if kind == BLIND_STOP_AND_GO:
+        return np.where(np.sign(sato) == np.sign(e), e, 0.0)
+    return np.where(np.abs(e) < regs["blind_limit"] / 256.0, e, 0.0)
+
 
 # Near full scale the echo and NEXT are 12 dB down and the gain loop aims near the rails
 FULL_SCALE_ECHO = 0.25
@@ -790,7 +822,7 @@ def step_tables(schedule):
     count = len(schedule) + 1
     fields = {name: np.zeros(count, dtype=np.int64) for name in
               ("mask", "agc", "agc_down", "residual", "timing", "status_hold", "exit_far_end", "last",
-               "duration", "gate")}
+               "duration", "gate", "blind")}
     shifts = np.zeros((count, 5))
     for index, (ctrl, shift) in enumerate(schedule):
         fields["mask"][index] = ctrl & 0x1F
@@ -803,6 +835,7 @@ def step_tables(schedule):
         fields["last"][index] = (ctrl >> 13) & 1
         fields["duration"][index] = (ctrl >> 16) & 0xFFFF
         fields["gate"][index] = (ctrl >> 14) & 1
+        fields["blind"][index] = (ctrl >> 7) & 1
         shifts[index] = [(shift >> (5 * unit)) & 0x1F for unit in range(5)]
     fields["last"][count - 1] = 1
     fields["mu"] = 2.0 ** -shifts
@@ -871,8 +904,10 @@ class PortBatch:
                 for source in range(PAIRS):
                     kind = "il" if source == rx else "fext"
                     table = channel.paths[(kind, rx, source)]
-                    self.far_table[b, rx, source, :PHASES] = table[:, :PARTNER_TAPS]
-                    self.far_table[b, rx, source, PHASES, 1:] = table[0, :PARTNER_TAPS - 1]
+                    # Line channels of the reported start-ups have fewer taps than the cable ones
+                    width = min(table.shape[1], PARTNER_TAPS)
+                    self.far_table[b, rx, source, :PHASES, :width] = table[:, :width]
+                    self.far_table[b, rx, source, PHASES, 1:width + 1] = table[0, :min(width, PARTNER_TAPS - 1)]
 
                     # Echo and NEXT through the shaper, taken at the fixed loop-timed position
                     kind = "echo" if source == rx else "next"
@@ -1142,9 +1177,13 @@ class PortBatch:
         level = self.regs["mse_gate"] * AVERAGE_LSB
         return self.steps["gate"][step].astype(bool)[:, None] & (self.mse >= level)
 
-    def adapt(self, cycle, lanes, held_off, mask, mu, residual, gated):
+    def adapt(self, cycle, lanes, held_off, mask, mu, residual, gated, blind=None):
         """LMS updates of the cycle, then the gain compensation, which wins over the gain update."""
+        regs = self.regs
         free = ~held_off
+        if blind is None:
+            blind = np.zeros(self.batch, dtype=bool)
+        blind_unit = [blind[:, None] & bool(regs["blind_units"] >> unit & 1) for unit in range(5)]
         rate = [mu[:, unit, None] * (((mask[:, None] >> unit) & 1).astype(bool) & free & (~gated if unit >= 2 else True))
                 for unit in range(5)]
         gain_before = self.gain.copy()
@@ -1155,11 +1194,13 @@ class PortBatch:
         cancel_step = 0.0
         dfe_step = 0.0
         for x_taps, cancel_taps, history, a, e, r, m in lanes:
-            ffe_step = ffe_step + (rate[2] * e)[:, :, None] * x_taps
-            gain_step = gain_step + rate[4] * e * a
+            # Swap in the blind error for the chosen units of a blind step
+            eb = blind_error(e + a, e, regs) if blind.any() else e
+            ffe_step = ffe_step + (rate[2] * np.where(blind_unit[2], eb, e))[:, :, None] * x_taps
+            gain_step = gain_step + rate[4] * np.where(blind_unit[4], eb, e) * a
             error = np.where(residual[:, None], r, e)
             cancel_step = cancel_step + (error[:, :, None] * self.cancel_turn[m % 4]) * cancel_taps
-            dfe_step = dfe_step + (rate[3] * e)[:, :, None] * history
+            dfe_step = dfe_step + (rate[3] * np.where(blind_unit[3], eb, e))[:, :, None] * history
         self.ffe -= (2.0 ** -10 * self.not_main) * ffe_step
         self.gain -= 4.0 * gain_step
         self.cancel += cancel_rate * cancel_step
@@ -1457,7 +1498,8 @@ class PortBatch:
                                                                    - self.ffe[:, :, FFE_CURSOR - 1])
                 gated = self.gated(step)
                 self.adapt(cycle, lanes, held_off, self.steps["mask"][step], self.steps["mu"][step],
-                           self.steps["residual"][step].astype(bool), gated)
+                           self.steps["residual"][step].astype(bool), gated,
+                           self.steps["blind"][step].astype(bool))
                 failing, rises, windup = self.sequence(cycle, lanes, held_off, training)
                 self.timing(cycle, step, lanes, held_off, failing, gated, training, taps_before, windup)
                 self.record(cycle, lanes, rises)
@@ -1491,6 +1533,10 @@ class PortBatch:
                     f"status {int(self.status[b])} command {self.command[b]} freq {self.freq[b] * 2.0 ** -24:.4f} "
                     f"gain code {self.gain_code[b]} trim {' '.join(f'{g:.2f}' for g in self.gain[b])} "
                     f"SNR {' '.join(f'{v:.1f}' for v in snr[b])} dB")
+                # Show the taps beside the main tap and the first DFE tap of every pair
+                taps = " ".join(f"{self.ffe[b, p, FFE_CURSOR - 1]:+.2f}/{self.ffe[b, p, FFE_CURSOR + 1]:+.2f}/"
+                                f"{self.dfe[b, p, 0]:+.2f}" for p in range(PAIRS))
+                log(f"bgt_lms_model:   {self.points[b].label}: FFE P-1/P+1 and DFE 1 {taps}")
 
     def results(self):
         """Start-up time, SNR at OK and settled, and decision errors of every point."""
@@ -1556,9 +1602,13 @@ def study_specs(args):
     if args.points:
         specs = []
         for entry in args.points.split(","):
-            role, length, level, ppm, seed, phase = entry.split(":")
-            specs.append({"role": role, "length": int(length), "level": level, "ppm": float(ppm),
-                          "seed": int(seed), "phase": int(phase)})
+            fields = entry.split(":")
+            role, length, level, ppm, seed, phase = fields[:6]
+            spec = {"role": role, "length": int(length), "level": level, "ppm": float(ppm),
+                    "seed": int(seed), "phase": int(phase)}
+            if len(fields) > 6:
+                spec["partner_delay"] = int(fields[6])
+            specs.append(spec)
         return specs
     specs = []
     for role in args.roles.split(","):
@@ -1592,10 +1642,12 @@ def run_specs(job):
             channels[key] = (bgt_double_model.Channel(stem.format("channel")), read_design(stem.format("coef")))
         channel, design = channels[key]
         leader = spec["role"] == "leader"
+        partner_delay = LEADER_PARTNER_DELAY[spec["length"]] if leader else FOLLOWER_PARTNER_DELAY
+        partner_delay = spec.get("partner_delay", partner_delay)
         points.append(GridPoint(channel, design["echo_shift"], design["next_shift"], design["afe_phase"],
                                 spec["role"], afe_phase=spec["phase"], ppm=spec["ppm"],
                                 full_scale=spec["level"] == "full",
-                                partner_delay=LEADER_PARTNER_DELAY[spec["length"]] if leader else FOLLOWER_PARTNER_DELAY,
+                                partner_delay=partner_delay,
                                 label=spec_label(spec)))
     port = PortBatch(points, registers, limit_cycles=args.limit_cycles, data_cycles=args.data_cycles,
                      seed=args.seed + number, gate_coast=args.gate_coast,
@@ -1699,7 +1751,8 @@ def main():
                              "or has its MSE at or above MSE_GATE")
     parser.add_argument("--no-windup-restart", action="store_true",
                         help="leave out the windup restart, to compare a grid with and without it")
-    parser.add_argument("--points", help="explicit points ROLE:LENGTH:LEVEL:PPM:SEED:PHASE, comma separated")
+    parser.add_argument("--points", help="explicit points ROLE:LENGTH:LEVEL:PPM:SEED:PHASE[:PARTNER_DELAY], "
+                                         "comma separated")
     parser.add_argument("--out", help="also write the records to this file")
     args = parser.parse_args()
 
