@@ -1273,6 +1273,9 @@ These candidates were not taken:
   frequency, but 0 of the 6 followers at -150 ppm of the table above passed
   (3 with the gate alone) and 3 of 6 other followers, with pairs held below the
   gate at 5.7 to 13.5 dB in step 7.
+* Sato, constant-modulus, stop-and-go and reliability-gated errors for the
+  leader's FFE, DFE and gain trim in steps 12 to 14 were run in the cycle
+  model (see `Blind acquisition of the leader`_).
 
 No candidate was found for the closed eye of the leader and of the follower
 at 100 m, so those start-ups still fail. The closed-eye pairs have a deep null
@@ -1332,6 +1335,209 @@ The grid figures above were taken before two rules of the design review
 keeps its FFE, DFE and gain trim over a TRAINING restart, and the hold-off
 coast comes two cycles after the hold-off. Only the follower runs of review
 case 45 above include them.
+
+Blind acquisition of the leader
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cycle model can replace the slicer error of the FFE, the DFE and the gain
+trim by a blind error in chosen steps of the schedule. It reads bit 7 of a
+step's control word as a study bit, which the block does not have and which
+every reset STEP_CTRL word leaves clear. In a step with the bit set, the units
+in the study register ``blind_units`` (their mask bits, 0x04 FFE, 0x08 DFE
+and 0x10 gain trim, 0x0C at reset) take the error that ``blind_kind`` selects
+from the slicer input ``y`` and the slicer error ``e``, both in levels.
+
+.. list-table:: Blind errors of the cycle model
+   :header-rows: 1
+
+   * - ``blind_kind``
+     - Error
+     - Study register
+   * - 0, Sato
+     - ``y - 2 sgn(y)``, with ``sgn(0) = +1``
+     - ``sato_level`` (512 for 2 levels)
+   * - 1, constant modulus
+     - ``y (y**2 - R) / 4``, clamped to -8 to 8 levels
+     - ``cma_radius`` (1024 for ``R`` = 4)
+   * - 2, stop-and-go
+     - ``e`` where ``e`` and the Sato error have the same sign, otherwise 0
+     -
+   * - 3, reliability gate
+     - ``e`` where ``|e|`` is below the limit, otherwise 0
+     - ``blind_limit`` (128 for 0.5 levels)
+
+The training set gives ``E[a**2] / E[|a|] = 2`` for the Sato level and
+``E[a**4] / E[a**2] = 4`` for the radius. In the training set the
+stop-and-go error is the slicer error of the symbols decided as -2 or +2,
+because below one level the two errors always have opposite signs. With
+``blind_decide=1`` the DFE of a pair in such a step is fed ``2 sgn(y)``
+instead of the training decision. Otherwise the averages, the status rules,
+the timing detector, the DFE feedback and every regressor keep the training
+decisions and the slicer error. A point of ``--points`` takes an optional
+seventh field, the partner's start in cycles after the DUT's training signal,
+so that a study point can start its partner 14,000 cycles late as the reported
+leader starts do.
+
+The reported leader start after a follower start at 0 m was reproduced on two
+line channels in the study folder. The first has the arguments of
+``line_restart_0m_leader`` (seed 526, pairs at +0.34, +0.51, +0.42 and
++0.05 UI). The second has the same level and seed with the pairs at +0.143,
++0.506, +0.424 and +0.359 UI, the reported positions, and is stored under
+seed 626. You make each with ``bgt_channel.py --kind line --length
+0 --level-lsb 72.1 --pair-phases=... --seed 526 --out
+<build>/study/channel_0m_s526.txt`` and ``bgt_double_model.py --channel ...
+--phase 0 --out <build>/study/coef_0m_s526.txt``. The case runs as one batch
+of four points. It holds both channels at AFE phase 0 and the first at phase
+127, each with the partner 14,000 cycles late, and the second channel once
+more with the partner 2,000 cycles late (``--points
+leader:0:nominal:0:526:0:14000,leader:0:nominal:0:626:0:14000,leader:0:nominal:0:526:127:14000,leader:0:nominal:0:626:0:2000``).
+The model leader enters TRAINING at once, without the 2,000 cycles of SILENT
+of the reported start.
+
+With the reset registers none of the four reaches OK within 150,000 cycles,
+so the model reproduces the fault. At cycle 147,456 the pairs at the reported
+positions are at 46.6, 6.6, 17.0 and 24.4 dB (40.4, 6.4, 16.0 and 25.4 dB
+in the report), and those of ``line_restart_0m_leader`` at 27.3, 7.0, 16.9
+and 47.0 dB. In all four points pair 1 ends with tap ``P-1`` at -0.67 to
+-0.68, tap ``P+1`` at -0.98 to -1.01, the first DFE tap at -1.01 to -1.13
+and the gain trim at its limit. At the end of step 12 that pair is at 6.0 to
+6.4 dB with the first DFE tap at +0.43 to +0.69, and the FFE takes it into the
+state of least output power from step 13 on.
+
+For pair 1 (samples 0.426 and 0.611) the MMSE design of the channel puts the
+cursor on the earlier, smaller sample and cancels the later one with the first
+DFE tap (0.96 of the cursor, with ``P-1`` at +0.18 and ``P+1`` at -0.20 of
+the cursor tap). From the main tap alone the training decisions follow the
+larger sample, so the DFE holds the decision one symbol older than the term it
+would have to cancel. The FFE can instead cancel the precursor of the larger
+sample (0.70 of it), but four precursor taps leave about 0.17 of it, which
+keeps the pair below the 18 dB threshold. Pair 2 (0.340 and 0.665) converges
+in that way, slowly. An error taken from ``y`` alone does not tell these two
+alignments apart. The Sato error is also biased with a partner that sends 0
+half the time: for ``y = c a[j] + r a[j-1]`` with correct feedback, the DFE
+settles where ``r = 0.5`` levels rather than 0. The constant-modulus error of
+the DFE has ``r = 0`` as its minimum only while ``c`` exceeds ``sqrt(R / 6)``
+(0.82 for ``R`` = 4), and pair 1 enters step 12 with ``c`` near 0.71.
+
+Every candidate below was run on the case points and on the 48 leaders at 0
+and 50 m, each time with ``--roles leader --lengths 0,50 --phases 4 --batch
+24 --jobs 2`` and the words and registers given. The two runs marked "one
+batch" used a batch of 48 on one process, which draws another stimulus at
+50 m. The reset schedule passed 29 of the 48 leaders in the same layout, as in
+the table of schedules above, and 0 of the 4 case points.
+
+.. list-table:: Leaders at 0 and 50 m with a blind error, passing start-ups of 12 per column
+   :header-rows: 1
+
+   * - Candidate
+     - Words and registers
+     - 0 m nominal
+     - 0 m full
+     - 50 m nominal
+     - 50 m full
+     - All (reset schedule 29 of 48)
+   * - Reset schedule
+     -
+     - 9
+     - 10
+     - 3
+     - 7
+     - 29 of 48
+   * - Sato error for the DFE in step 12, the gain trim on the slicer error
+     - step 12 0x0020_019B, 0x0084_154A, ``blind_units=0x08``
+     - 3
+     - 0
+     - 0
+     - 0
+     - 3 of 48
+   * - Sato error for the DFE in step 12, ``sgn(y)`` fed to the DFE, the gain
+       trim held
+     - step 12 0x0020_018B, 0x0084_154A, ``blind_units=0x08 blind_decide=1``
+     - 8
+     - 8
+     - 0
+     - 5
+     - 21 of 48
+   * - Sato error for the FFE and the DFE in step 12, with the FFE added and
+       the gain trim held
+     - step 12 0x0020_018F, 0x0084_1D4A
+     - 6
+     - 6
+     - 1
+     - 1
+     - 14 of 48
+   * - Constant modulus for the FFE in step 12, with the FFE added and the DFE
+       and gain trim held
+     - step 12 0x0020_0187, 0x0084_1D4A, ``blind_units=0x04 blind_kind=1``
+     - 7
+     - 9
+     - 0
+     - 5
+     - 21 of 48 (21 of 48 in one batch)
+   * - Constant modulus for the FFE and the DFE in step 12, with the FFE added
+       and the gain trim held
+     - step 12 0x0020_018F, 0x0084_1D4A, ``blind_kind=1``
+     - 7
+     - 7
+     - 0
+     - 4
+     - 18 of 48
+   * - Constant modulus for the DFE in step 12 with ``R`` = 1, the gain trim
+       held
+     - step 12 0x0020_018B, 0x0084_154A, ``blind_units=0x08 blind_kind=1
+       cma_radius=256``
+     - 8
+     - 9
+     - 1
+     - 6
+     - 24 of 48
+   * - Stop-and-go for the FFE, DFE and gain trim in steps 12 to 14
+     - steps 12 to 14 0x0020_019B, 0x0020_009F and 0x0000_209F with their
+       reset shifts, ``blind_units=0x1C blind_kind=2``
+     - 9
+     - 9
+     - 1
+     - 7
+     - 26 of 48 (28 of 48 in one batch)
+   * - Reliability gate at 0.5 levels, the same steps and units
+     - the same words, ``blind_units=0x1C blind_kind=3``
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0 of 48
+
+No candidate brought a case point to OK. The case points alone were also run
+with the Sato error and with the constant-modulus error for the FFE in step 12
+while the gain trim adapted from the slicer error, with the Sato error for the
+DFE alone and for the FFE alone with the gain trim held, with the
+constant-modulus error for the FFE and DFE together while the gain trim
+adapted, with the Sato error and ``sgn(y)`` fed to the DFE while the gain trim
+adapted, and with a 128-unit step 12 on the slicer error. In every case run,
+pair 1 ended between 5.2 and 7.5 dB, except where the gain trim collapsed
+(below). During the 128-unit step 12 its first DFE tap stayed between +0.47
+and +0.70.
+
+With the Sato error in the DFE and the gain trim on the slicer error, the gain
+trims of most pairs fell below 1 (0.15 to 0.89 at the end of the case runs),
+and the DFE then drove its own decisions. Such a pair can show 18 to 35 dB
+from its MSE while it does not follow the partner, and every case point and
+24 of the 48 leaders had a pair qualify with a negative ``A_pol``. The
+reliability gate keeps only the updates of the symbols near their level,
+which at the start are mostly the zeros of the closed eye, and it took pair 2
+of every case point, which reaches 16.9 to 18.2 dB with the reset schedule,
+to -3.8 to -1.9 dB.
+
+The 100 m leaders (``--lengths 100 --batch 24 --jobs 1``) were run with the
+reset schedule and with the stop-and-go error, the candidate closest to the
+reset figure at 0 and 50 m. Both passed 2 of 24, the same two start-ups near
+full scale. The other candidates were not run at 100 m. The follower grid was
+not run either, because every candidate sets the study bit in the leader's
+steps 12 to 14 only and leaves the shared steps and the slicer as they are.
+
+None of these errors is taken, and the specification, the reference model
+and the RTL keep the slicer error in every step. The study bit and its
+registers stay in the model with their present behaviour as the default.
 
 Register, reset and rule tests
 ------------------------------

@@ -758,6 +758,8 @@ RESET_REGISTERS = {
     "blind_limit": 128,
     "sato_level": 512,
     "cma_radius": 1024,
+    # Feed the DFE with the two-level decision sgn(y) in those steps (1) instead of the training decision (0)
+    "blind_decide": 0,
     "schedule": RESET_SCHEDULE,
     "sched_start": RESET_SCHED_START,
 }
@@ -1146,7 +1148,7 @@ class PortBatch:
         slots = (cycle - np.arange(HOLDOFF_FIRST, HOLDOFF_LAST + 1)) % RAIL_RING
         return self.rail_ring[:, :, slots].any(axis=2)
 
-    def receive(self, cycle, held_off, training):
+    def receive(self, cycle, held_off, training, two_level=None):
         """Symbols 2n and 2n + 1 with n = cycle - 9, whose updates are computed in this cycle."""
         n = cycle - UPDATE_CYCLE
         ffe_used = self.ffe_ring[(n + 2) % RING]
@@ -1169,7 +1171,10 @@ class PortBatch:
             a = np.where(training[:, None], np.where(y >= 1.0, 2.0, np.where(y < -1.0, -2.0, 0.0)),
                          np.clip(np.floor(y + 0.5), -2.0, 2.0))
             lanes.append((x_taps, cancel_taps, self.history.copy(), a, y - a, r, m))
-            self.history = np.concatenate((a[:, :, None], self.history[:, :, :-1]), axis=2)
+
+            # Feed the DFE with the sign of y in a blind step of the study, if asked
+            fed = a if two_level is None else np.where(two_level[:, None], np.where(y >= 0.0, 2.0, -2.0), a)
+            self.history = np.concatenate((fed[:, :, None], self.history[:, :, :-1]), axis=2)
         return lanes
 
     def gated(self, step):
@@ -1493,7 +1498,8 @@ class PortBatch:
             rises = np.zeros(self.batch, dtype=bool)
             step = self.step.copy()
             if cycle >= UPDATE_CYCLE:
-                lanes = self.receive(cycle, held_off, training)
+                two_level = self.steps["blind"][step].astype(bool) if self.regs["blind_decide"] else None
+                lanes = self.receive(cycle, held_off, training, two_level)
                 taps_before = 2048.0 * self.dfe[:, :, 0] + 4096.0 * (self.ffe[:, :, FFE_CURSOR + 1]
                                                                    - self.ffe[:, :, FFE_CURSOR - 1])
                 gated = self.gated(step)
