@@ -156,12 +156,12 @@
     env.cycles(SETTLE_CYCLES);
     measure_cancellation(env, "echo and NEXT coefficients zero", 1'b0, env.scaled(500, 2000));
 
-    // Lower each step by the least negative shift of its unit, so that no pair adapts faster than at shift 0
+    // Lower each step by the most negative shift of its unit, so that no pair adapts slower than at shift 0
     echo_lowering = 0;
     next_lowering = 0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      if (pair == 0 || -start.echo_shift[pair] < echo_lowering) echo_lowering = -start.echo_shift[pair];
-      if (pair == 0 || -start.next_shift[pair] < next_lowering) next_lowering = -start.next_shift[pair];
+      if (-start.echo_shift[pair] > echo_lowering) echo_lowering = -start.echo_shift[pair];
+      if (-start.next_shift[pair] > next_lowering) next_lowering = -start.next_shift[pair];
     end
     if (echo_lowering < 0) echo_lowering = 0;
     if (next_lowering < 0) next_lowering = 0;
