@@ -725,6 +725,20 @@ RESET_REGISTERS = {
     "ffe_main_init": 0x0004_0000,
     # Start of FFE tap P-1 for the start-up study only, the block has no such register
     "ffe_pre_init": 0,
+    # Second FFE start of the leader's closed-eye rules, study only: taps P-1, P-2 and the gain trim
+    # scale (u8, 256 keeps the trim). Both rules are off at 0.
+    "alt_pre_init": 0x0004_0000,
+    "alt_pre2_init": 0,
+    "alt_gain_scale": 256,
+    "select_step": 0,
+    "select_ratio": 0,
+    "collapse_hold": 0,
+    "collapse_steps": 0x6000,
+    "collapse_rule": 0,
+    "collapse_level": 0,
+    "collapse_jump": 16,
+    "collapse_gain": 0,
+    "precursor_shift": 8,
     "gain_init": 0x0003_0000,
     "afe_phase": 0,
     "afe_gain": 32,
@@ -754,6 +768,9 @@ RESET_REGISTERS = {
     "schedule": RESET_SCHEDULE,
     "sched_start": RESET_SCHED_START,
 }
+
+# Cycles into the leader's first step 14 at which the pair SNR is noted
+CHECKPOINTS = (0, 8192, 16384, 32768, 49152, 65536)
 
 # Near full scale the echo and NEXT are 12 dB down and the gain loop aims near the rails
 FULL_SCALE_ECHO = 0.25
@@ -860,6 +877,7 @@ class PortBatch:
         self.echo_filter = np.zeros((batch, PAIRS, PAIRS, echo_length))
         self.echo_lag = np.zeros(batch, dtype=np.int64)
         self.noise_rms = np.zeros(batch)
+        self.adc_noise_rms = np.zeros(batch)
         self.echo_scale = np.ones(batch)
         self.arrival = np.zeros(batch)
         self.ratio = np.ones(batch)
@@ -871,8 +889,10 @@ class PortBatch:
                 for source in range(PAIRS):
                     kind = "il" if source == rx else "fext"
                     table = channel.paths[(kind, rx, source)]
-                    self.far_table[b, rx, source, :PHASES] = table[:, :PARTNER_TAPS]
-                    self.far_table[b, rx, source, PHASES, 1:] = table[0, :PARTNER_TAPS - 1]
+                    # Line channels hold fewer taps than the cable's
+                    taps = min(table.shape[1], PARTNER_TAPS)
+                    self.far_table[b, rx, source, :PHASES, :taps] = table[:, :taps]
+                    self.far_table[b, rx, source, PHASES, 1:taps + 1] = table[0, :min(taps, PARTNER_TAPS - 1)]
 
                     # Echo and NEXT through the shaper, taken at the fixed loop-timed position
                     kind = "echo" if source == rx else "next"
@@ -881,6 +901,7 @@ class PortBatch:
                     start = DAC_SHIFT - (position >> 7)
                     self.echo_filter[b, rx, source, start:start + len(shaped)] = shaped
             self.noise_rms[b] = channel.noise_rms
+            self.adc_noise_rms[b] = channel.header.get(("adc_noise_rms", 0), 0.0)
             self.echo_scale[b] = FULL_SCALE_ECHO if point.full_scale else 1.0
             self.arrival[b] = position / PHASES
             self.ratio[b] = 1.0 / (1.0 + point.ppm * 1e-6) if point.role == "follower" else 1.0
@@ -905,6 +926,8 @@ class PortBatch:
         regs = self.regs
         self.ffe_main = regs["ffe_main_init"] / 2.0 ** 18
         self.ffe_pre = ffe_init_tap(regs["ffe_pre_init"])
+        self.alt_pre = ffe_init_tap(regs["alt_pre_init"])
+        self.alt_pre2 = ffe_init_tap(regs["alt_pre2_init"])
         self.gain_start = regs["gain_init"] / 2.0 ** 16
         self.ffe = np.zeros((batch, PAIRS, FFE_TAPS))
         self.ffe[:, :, FFE_CURSOR] = self.ffe_main
@@ -957,6 +980,13 @@ class PortBatch:
         self.signal = np.zeros((batch, PAIRS))
         self.residual = np.zeros((batch, PAIRS))
         self.polarity = np.zeros((batch, PAIRS))
+        self.precursor = np.zeros((batch, PAIRS))
+        self.alt_start = np.zeros((batch, PAIRS), dtype=bool)
+        self.collapse_run = np.zeros((batch, PAIRS), dtype=np.int64)
+        self.collapse_restarts = np.zeros((batch, PAIRS), dtype=np.int64)
+        self.ratio_probe = np.full((batch, 2, PAIRS), np.nan)
+        self.checkpoints = np.full((batch, len(CHECKPOINTS), PAIRS), np.nan)
+        self.collapse_jumps = np.zeros(batch, dtype=np.int64)
         self.status = np.zeros(batch, dtype=bool)
         self.good_run = np.zeros((batch, PAIRS), dtype=np.int64)
         self.fail_run = np.zeros((batch, PAIRS), dtype=np.int64)
@@ -1032,7 +1062,7 @@ class PortBatch:
         # Take symbols and noise from blocks drawn ahead, so the generator runs once per block
         pool = self.pools.get(kind)
         if pool is None or self.pool_index[kind] >= len(pool):
-            if kind == "noise":
+            if kind in ("noise", "adc_noise"):
                 pool = self.rng.standard_normal((POOL_BLOCK, self.batch, PAIRS))
             else:
                 pool = self.rng.integers(0, 20, (POOL_BLOCK, self.batch, PAIRS))
@@ -1094,6 +1124,10 @@ class PortBatch:
         value += self.noise_rms[:, None] * np.stack((self.draw("noise"), self.draw("noise")))
 
         gained = value * afe_gain[:, None]
+
+        # Add the ADC noise of a line channel after the gain, drawn only when a point has it
+        if self.adc_noise_rms.any():
+            gained += self.adc_noise_rms[:, None] * np.stack((self.draw("adc_noise"), self.draw("adc_noise")))
         sample = np.clip(np.floor(gained + 0.5), -512.0, 511.0)
         rail = (sample >= 511.0) | (sample <= -512.0)
         self.window_rails += rail.sum(axis=(0, 2))
@@ -1183,11 +1217,25 @@ class PortBatch:
         self.cancel[rows] = 0.0
 
     def reinitialize_equalizer(self, pairs):
-        # FFE, DFE and gain trim of the chosen pairs, a batch-by-pair mask
+        # FFE, DFE and gain trim of the chosen pairs, a batch-by-pair mask, each from its own start
+        first = pairs & ~self.alt_start
+        second = pairs & self.alt_start
         self.ffe[pairs] = 0.0
         self.ffe[pairs, FFE_CURSOR] = self.ffe_main
-        self.ffe[pairs, FFE_CURSOR - 1] = self.ffe_pre
+        self.ffe[first, FFE_CURSOR - 1] = self.ffe_pre
+        self.ffe[second, FFE_CURSOR - 1] = self.alt_pre
+        self.ffe[second, FFE_CURSOR - 2] = self.alt_pre2
         self.gain[pairs] = self.gain_start
+        self.dfe[pairs] = 0.0
+
+    def take_second_start(self, pairs):
+        # FFE of the chosen pairs to the second start, DFE cleared, gain trim scaled
+        self.alt_start |= pairs
+        self.ffe[pairs] = 0.0
+        self.ffe[pairs, FFE_CURSOR] = self.ffe_main
+        self.ffe[pairs, FFE_CURSOR - 1] = self.alt_pre
+        self.ffe[pairs, FFE_CURSOR - 2] = self.alt_pre2
+        self.gain[pairs] = self.gain[pairs] * self.regs["alt_gain_scale"] / 256.0
         self.dfe[pairs] = 0.0
 
     # Sequencer, timing loop and gain loop of one cycle
@@ -1250,12 +1298,60 @@ class PortBatch:
             v = a * (x_taps[:, :, FFE_CURSOR] + x_taps[:, :, FFE_CURSOR - 1])
             self.polarity = np.where(keep, self.polarity, self.polarity + (v - self.polarity) * 2.0 ** -8)
 
+            # Decision times the sample before the main tap's, the regressor of tap P+1
+            v = a * x_taps[:, :, FFE_CURSOR + 1]
+            self.precursor = np.where(keep, self.precursor,
+                                      self.precursor + (v - self.precursor) * 2.0 ** -regs["precursor_shift"])
+
         # The negated-pair rule wins over this cycle's updates, and a restart of every average over it
         if negated.any():
             self.reinitialize_equalizer(negated)
             self.mse = np.where(negated, AVERAGE_MAX, self.mse)
             self.polarity = np.where(negated, 0.0, self.polarity)
             self.negated_restarts += np.sum(negated, axis=1)
+
+        # Leader's start choice at the end of the selection step, on the precursor average
+        leader_training = self.role_leader & (self.phase == TRAINING)
+        for index, probe in enumerate((11, 12)):
+            seen = leader_training & step_ends & (step == probe)
+            if seen.any():
+                with np.errstate(divide="ignore", invalid="ignore"):
+                    self.ratio_probe[:, index] = np.where(seen[:, None], self.precursor / self.polarity,
+                                                          self.ratio_probe[:, index])
+        if regs["select_ratio"]:
+            choose = leader_training & step_ends & (step == regs["select_step"])
+            if choose.any():
+                second = choose[:, None] & (256.0 * self.precursor > regs["select_ratio"] * self.polarity)
+                self.take_second_start(second)
+
+        # Leader's collapse rule: a pair not good or failing for a hold starts again from its other start
+        if regs["collapse_hold"]:
+            acts = leader_training[:, None] & (((regs["collapse_steps"] >> step) & 1).astype(bool))[:, None]
+            if regs["collapse_level"]:
+                condition = (self.mse > regs["collapse_level"] * AVERAGE_LSB) | (self.signal < signal_level)
+            else:
+                condition = ~good if regs["collapse_rule"] else failing
+            collapsed = acts & condition & (self.collapse_run + 1 >= regs["collapse_hold"])
+            self.collapse_run = np.where(acts & condition & ~collapsed,
+                                         np.minimum(self.collapse_run + 1, RUN_MAX), 0)
+            if collapsed.any():
+                self.alt_start ^= collapsed
+                trims = self.gain.copy()
+                self.reinitialize_equalizer(collapsed)
+
+                # Restart the trim at the lowest trim of the pairs that stay, scaled
+                if regs["collapse_gain"]:
+                    others = np.where(collapsed, np.inf, trims).min(axis=1)
+                    others = np.where(np.isfinite(others), others, self.gain_start)
+                    self.gain = np.where(collapsed, others[:, None] * regs["collapse_gain"] / 256.0, self.gain)
+                self.mse = np.where(collapsed, AVERAGE_MAX, self.mse)
+                self.signal = np.where(collapsed, 0.0, self.signal)
+                self.polarity = np.where(collapsed, 0.0, self.polarity)
+                self.precursor = np.where(collapsed, 0.0, self.precursor)
+                self.good_run = np.where(collapsed, 0, self.good_run)
+                self.fail_run = np.where(collapsed, 0, self.fail_run)
+                self.negated_run = np.where(collapsed, 0, self.negated_run)
+                self.collapse_restarts += collapsed
 
         # Timers
         self.minwait = np.where(active, self.minwait + 1, 0)
@@ -1283,6 +1379,22 @@ class PortBatch:
         first = self.first_steps[self.role_leader.astype(int), self.phase]
         self.step = np.where(restart, first, np.where(step_ends, (step + 1) % 16, step))
         self.step_timer = np.where(restart | step_ends, 0, np.minimum(self.step_timer + 1, 2 ** 16 - 1))
+
+        # A collapse restart takes the schedule back to the jump step
+        if regs["collapse_hold"] and regs["collapse_jump"] < 16:
+            jump = collapsed.any(axis=1) & ~restart
+            self.step = np.where(jump, regs["collapse_jump"], self.step)
+            self.step_timer = np.where(jump, 0, self.step_timer)
+            self.collapse_run = np.where(jump[:, None], 0, self.collapse_run)
+            self.collapse_jumps += jump
+
+        # Note the pair SNR at fixed times into the first step 14
+        first_pass = leader_training & (step == 14) & (self.collapse_jumps == 0)
+        for index, offset in enumerate(CHECKPOINTS):
+            seen = first_pass & (self.step_timer == offset + 1)
+            if seen.any():
+                self.checkpoints[:, index] = np.where(seen[:, None], 10.0 * np.log10(2.0 / self.mse),
+                                                      self.checkpoints[:, index])
         self.far_end &= ~restart
         self.far_run = np.where(restart, 0, self.far_run)
         self.good_run = np.where(restart[:, None], 0, self.good_run)
@@ -1293,6 +1405,8 @@ class PortBatch:
         self.signal = np.where(fresh[:, None], 0.0, self.signal)
         self.residual = np.where(fresh[:, None], 0.0, self.residual)
         self.polarity = np.where(fresh[:, None], 0.0, self.polarity)
+        self.precursor = np.where(fresh[:, None], 0.0, self.precursor)
+        self.collapse_run = np.where(restart[:, None], 0, self.collapse_run)
         forced = expires | windup | (changed & ~self.role_leader & (self.phase == TRAINING))
         self.status &= ~forced
         rises &= ~forced
@@ -1529,6 +1643,13 @@ class PortBatch:
                 "maxwait_expiries": int(self.maxwait_expiries[b]),
                 "training_entry": int(self.training_entry[b]),
                 "ok_polarity": float(self.ok_polarity[b]),
+                "second_start": self.alt_start[b].astype(int),
+                "collapse_restarts": self.collapse_restarts[b].copy(),
+                "ratio_probe": self.ratio_probe[b].copy(),
+                "final_gain": self.gain[b].copy(),
+                "checkpoints": self.checkpoints[b].copy(),
+                "collapse_jumps": int(self.collapse_jumps[b]),
+                "final_side_taps": self.ffe[b][:, FFE_CURSOR - 2:FFE_CURSOR + 2].copy(),
             })
         return out
 
@@ -1556,9 +1677,13 @@ def study_specs(args):
     if args.points:
         specs = []
         for entry in args.points.split(","):
-            role, length, level, ppm, seed, phase = entry.split(":")
-            specs.append({"role": role, "length": int(length), "level": level, "ppm": float(ppm),
-                          "seed": int(seed), "phase": int(phase)})
+            fields = entry.split(":")
+            role, length, level, ppm, seed, phase = fields[:6]
+            spec = {"role": role, "length": int(length), "level": level, "ppm": float(ppm),
+                    "seed": int(seed), "phase": int(phase)}
+            if len(fields) > 6:
+                spec["partner_delay"] = int(fields[6])
+            specs.append(spec)
         return specs
     specs = []
     for role in args.roles.split(","):
@@ -1595,7 +1720,9 @@ def run_specs(job):
         points.append(GridPoint(channel, design["echo_shift"], design["next_shift"], design["afe_phase"],
                                 spec["role"], afe_phase=spec["phase"], ppm=spec["ppm"],
                                 full_scale=spec["level"] == "full",
-                                partner_delay=LEADER_PARTNER_DELAY[spec["length"]] if leader else FOLLOWER_PARTNER_DELAY,
+                                partner_delay=spec.get("partner_delay") or
+                                ((args.leader_partner_delay or LEADER_PARTNER_DELAY[spec["length"]]) if leader
+                                 else FOLLOWER_PARTNER_DELAY),
                                 label=spec_label(spec)))
     port = PortBatch(points, registers, limit_cycles=args.limit_cycles, data_cycles=args.data_cycles,
                      seed=args.seed + number, gate_coast=args.gate_coast,
@@ -1699,7 +1826,10 @@ def main():
                              "or has its MSE at or above MSE_GATE")
     parser.add_argument("--no-windup-restart", action="store_true",
                         help="leave out the windup restart, to compare a grid with and without it")
-    parser.add_argument("--points", help="explicit points ROLE:LENGTH:LEVEL:PPM:SEED:PHASE, comma separated")
+    parser.add_argument("--leader-partner-delay", type=int, default=0,
+                        help="cycles from the leader's TRAINING to the partner's, instead of the study's per length")
+    parser.add_argument("--points", help="explicit points ROLE:LENGTH:LEVEL:PPM:SEED:PHASE[:PARTNER_DELAY], comma separated")
+    parser.add_argument("--add-points", help="points in the same form, run after the grid")
     parser.add_argument("--out", help="also write the records to this file")
     args = parser.parse_args()
 
@@ -1716,6 +1846,8 @@ def main():
         registers["schedule"] = schedule
 
     specs = study_specs(args)
+    if args.add_points:
+        specs += study_specs(argparse.Namespace(points=args.add_points))
     jobs = [(specs[first:first + args.batch], args, registers, number)
             for number, first in enumerate(range(0, len(specs), args.batch))]
     print(f"bgt_lms_model: {len(specs)} points in {len(jobs)} batches on {args.jobs} processes", flush=True)
