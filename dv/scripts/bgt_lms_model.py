@@ -725,20 +725,29 @@ RESET_REGISTERS = {
     "ffe_main_init": 0x0004_0000,
     # Start of FFE tap P-1 for the start-up study only, the block has no such register
     "ffe_pre_init": 0,
-    # Second FFE start of the leader's closed-eye rules, study only: taps P-1, P-2 and the gain trim
-    # scale (u8, 256 keeps the trim). Both rules are off at 0.
+    # Second FFE start of a leader's pair, taps P-1, P-2 and P+1, for the study only
     "alt_pre_init": 0x0004_0000,
     "alt_pre2_init": 0,
-    "alt_gain_scale": 256,
+    "alt_post_init": 0,
+
+    # Start choice at the end of select_step when 256 * A_pre > select_ratio * A_pol, off at 0.
+    # The trim is scaled by alt_gain_scale / 256.
     "select_step": 0,
     "select_ratio": 0,
+    "alt_gain_scale": 256,
+    "precursor_shift": 8,
+
+    # Collapse restart, off with both holds at 0. A pair failing (collapse_rule 0) or not good
+    # (1) for collapse_hold cycles, or not good for collapse_slow_hold cycles, in a step of the
+    # collapse_steps mask starts from its other FFE start, and the schedule goes back to
+    # collapse_jump (16 keeps the step). A nonzero collapse_gain restarts the trim at the lowest
+    # trim of the other pairs times collapse_gain / 256 instead of GAIN_INIT.
     "collapse_hold": 0,
-    "collapse_steps": 0x6000,
+    "collapse_slow_hold": 0,
+    "collapse_steps": 0x4000,
     "collapse_rule": 0,
-    "collapse_level": 0,
     "collapse_jump": 16,
     "collapse_gain": 0,
-    "precursor_shift": 8,
     "gain_init": 0x0003_0000,
     "afe_phase": 0,
     "afe_gain": 32,
@@ -928,6 +937,7 @@ class PortBatch:
         self.ffe_pre = ffe_init_tap(regs["ffe_pre_init"])
         self.alt_pre = ffe_init_tap(regs["alt_pre_init"])
         self.alt_pre2 = ffe_init_tap(regs["alt_pre2_init"])
+        self.alt_post = ffe_init_tap(regs["alt_post_init"])
         self.gain_start = regs["gain_init"] / 2.0 ** 16
         self.ffe = np.zeros((batch, PAIRS, FFE_TAPS))
         self.ffe[:, :, FFE_CURSOR] = self.ffe_main
@@ -983,6 +993,7 @@ class PortBatch:
         self.precursor = np.zeros((batch, PAIRS))
         self.alt_start = np.zeros((batch, PAIRS), dtype=bool)
         self.collapse_run = np.zeros((batch, PAIRS), dtype=np.int64)
+        self.slow_run = np.zeros((batch, PAIRS), dtype=np.int64)
         self.collapse_restarts = np.zeros((batch, PAIRS), dtype=np.int64)
         self.ratio_probe = np.full((batch, 2, PAIRS), np.nan)
         self.checkpoints = np.full((batch, len(CHECKPOINTS), PAIRS), np.nan)
@@ -1225,6 +1236,7 @@ class PortBatch:
         self.ffe[first, FFE_CURSOR - 1] = self.ffe_pre
         self.ffe[second, FFE_CURSOR - 1] = self.alt_pre
         self.ffe[second, FFE_CURSOR - 2] = self.alt_pre2
+        self.ffe[second, FFE_CURSOR + 1] = self.alt_post
         self.gain[pairs] = self.gain_start
         self.dfe[pairs] = 0.0
 
@@ -1235,6 +1247,7 @@ class PortBatch:
         self.ffe[pairs, FFE_CURSOR] = self.ffe_main
         self.ffe[pairs, FFE_CURSOR - 1] = self.alt_pre
         self.ffe[pairs, FFE_CURSOR - 2] = self.alt_pre2
+        self.ffe[pairs, FFE_CURSOR + 1] = self.alt_post
         self.gain[pairs] = self.gain[pairs] * self.regs["alt_gain_scale"] / 256.0
         self.dfe[pairs] = 0.0
 
@@ -1310,7 +1323,7 @@ class PortBatch:
             self.polarity = np.where(negated, 0.0, self.polarity)
             self.negated_restarts += np.sum(negated, axis=1)
 
-        # Leader's start choice at the end of the selection step, on the precursor average
+        # Note A_pre / A_pol at the ends of the leader's steps 11 and 12
         leader_training = self.role_leader & (self.phase == TRAINING)
         for index, probe in enumerate((11, 12)):
             seen = leader_training & step_ends & (step == probe)
@@ -1318,22 +1331,31 @@ class PortBatch:
                 with np.errstate(divide="ignore", invalid="ignore"):
                     self.ratio_probe[:, index] = np.where(seen[:, None], self.precursor / self.polarity,
                                                           self.ratio_probe[:, index])
+
+        # Choose the start of every pair at the end of the selection step
         if regs["select_ratio"]:
             choose = leader_training & step_ends & (step == regs["select_step"])
             if choose.any():
                 second = choose[:, None] & (256.0 * self.precursor > regs["select_ratio"] * self.polarity)
                 self.take_second_start(second)
 
-        # Leader's collapse rule: a pair not good or failing for a hold starts again from its other start
-        if regs["collapse_hold"]:
+        # Collapse restart of the leader's pairs
+        collapsed = np.zeros((self.batch, PAIRS), dtype=bool)
+        if regs["collapse_hold"] or regs["collapse_slow_hold"]:
             acts = leader_training[:, None] & (((regs["collapse_steps"] >> step) & 1).astype(bool))[:, None]
-            if regs["collapse_level"]:
-                condition = (self.mse > regs["collapse_level"] * AVERAGE_LSB) | (self.signal < signal_level)
-            else:
-                condition = ~good if regs["collapse_rule"] else failing
-            collapsed = acts & condition & (self.collapse_run + 1 >= regs["collapse_hold"])
-            self.collapse_run = np.where(acts & condition & ~collapsed,
-                                         np.minimum(self.collapse_run + 1, RUN_MAX), 0)
+            condition = ~good if regs["collapse_rule"] else failing
+            if regs["collapse_hold"]:
+                collapsed = acts & condition & (self.collapse_run + 1 >= regs["collapse_hold"])
+                self.collapse_run = np.where(acts & condition & ~collapsed,
+                                             np.minimum(self.collapse_run + 1, RUN_MAX), 0)
+
+            # Take a pair that is not good over the longer hold as well
+            if regs["collapse_slow_hold"]:
+                slow = acts & ~good & (self.slow_run + 1 >= regs["collapse_slow_hold"])
+                self.slow_run = np.where(acts & ~good & ~slow, np.minimum(self.slow_run + 1, RUN_MAX), 0)
+                collapsed |= slow
+                self.collapse_run = np.where(collapsed, 0, self.collapse_run)
+                self.slow_run = np.where(collapsed, 0, self.slow_run)
             if collapsed.any():
                 self.alt_start ^= collapsed
                 trims = self.gain.copy()
@@ -1381,11 +1403,12 @@ class PortBatch:
         self.step_timer = np.where(restart | step_ends, 0, np.minimum(self.step_timer + 1, 2 ** 16 - 1))
 
         # A collapse restart takes the schedule back to the jump step
-        if regs["collapse_hold"] and regs["collapse_jump"] < 16:
+        if regs["collapse_jump"] < 16:
             jump = collapsed.any(axis=1) & ~restart
             self.step = np.where(jump, regs["collapse_jump"], self.step)
             self.step_timer = np.where(jump, 0, self.step_timer)
             self.collapse_run = np.where(jump[:, None], 0, self.collapse_run)
+            self.slow_run = np.where(jump[:, None], 0, self.slow_run)
             self.collapse_jumps += jump
 
         # Note the pair SNR at fixed times into the first step 14
@@ -1406,7 +1429,9 @@ class PortBatch:
         self.residual = np.where(fresh[:, None], 0.0, self.residual)
         self.polarity = np.where(fresh[:, None], 0.0, self.polarity)
         self.precursor = np.where(fresh[:, None], 0.0, self.precursor)
+        self.alt_start &= ~fresh[:, None]
         self.collapse_run = np.where(restart[:, None], 0, self.collapse_run)
+        self.slow_run = np.where(restart[:, None], 0, self.slow_run)
         forced = expires | windup | (changed & ~self.role_leader & (self.phase == TRAINING))
         self.status &= ~forced
         rises &= ~forced
@@ -1649,7 +1674,6 @@ class PortBatch:
                 "final_gain": self.gain[b].copy(),
                 "checkpoints": self.checkpoints[b].copy(),
                 "collapse_jumps": int(self.collapse_jumps[b]),
-                "final_side_taps": self.ffe[b][:, FFE_CURSOR - 2:FFE_CURSOR + 2].copy(),
             })
         return out
 
