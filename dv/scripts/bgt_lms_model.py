@@ -725,10 +725,10 @@ RESET_REGISTERS = {
     "ffe_main_init": 0x0004_0000,
     # Start of FFE tap P-1 for the start-up study only, the block has no such register
     "ffe_pre_init": 0,
-    # Second FFE start of a leader's pair, taps P-1, P-2 and P+1, for the study only
-    "alt_pre_init": 0x0004_0000,
+    # Second FFE start of a leader's pair, taps P-1, P-2 and P+1 (0.75, 0 and -0.25)
+    "alt_pre_init": 0x0003_0000,
     "alt_pre2_init": 0,
-    "alt_post_init": 0,
+    "alt_post_init": 0x000F_0000,
 
     # Start choice at the end of select_step when 256 * A_pre > select_ratio * A_pol, off at 0.
     # The trim is scaled by alt_gain_scale / 256.
@@ -737,16 +737,17 @@ RESET_REGISTERS = {
     "alt_gain_scale": 256,
     "precursor_shift": 8,
 
-    # Collapse restart, off with both holds at 0. A pair failing (collapse_rule 0) or not good
-    # (1) for collapse_hold cycles, or not good for collapse_slow_hold cycles, in a step of the
-    # collapse_steps mask starts from its other FFE start, and the schedule goes back to
-    # collapse_jump (16 keeps the step). A nonzero collapse_gain restarts the trim at the lowest
-    # trim of the other pairs times collapse_gain / 256 instead of GAIN_INIT.
-    "collapse_hold": 0,
-    "collapse_slow_hold": 0,
+    # Collapse restart, which the block does not have yet, off with both holds at 0. A pair
+    # failing (collapse_rule 0) or not good (1) for collapse_hold cycles, or not good for
+    # collapse_slow_hold cycles, in a step of the collapse_steps mask starts from its other FFE
+    # start, and the schedule goes back to collapse_jump (16 keeps the step). A nonzero
+    # collapse_gain restarts the trim at the lowest trim of the other pairs times
+    # collapse_gain / 256 instead of GAIN_INIT.
+    "collapse_hold": 0x2000,
+    "collapse_slow_hold": 0x8000,
     "collapse_steps": 0x4000,
     "collapse_rule": 0,
-    "collapse_jump": 16,
+    "collapse_jump": 12,
     "collapse_gain": 0,
     "gain_init": 0x0003_0000,
     "afe_phase": 0,
