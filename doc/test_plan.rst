@@ -593,6 +593,8 @@ The model differs from the block in these points:
   difference with the one IDLE at the start of each run.
 * The stimulus comes from NumPy's generator, so a start-up of the model
   follows the same statistics as the testbench but not its symbols and noise.
+* The model applies the collapse restart of the leader (see `Collapse restart
+  of the leader`_), which the block does not have.
 
 You run the study with ``make -C dv study``. It generates the channels of
 0, 50 and 100 m for channel seeds 1 to 3 (``bgt_channel.py --seed``) and their
@@ -1332,6 +1334,199 @@ The grid figures above were taken before two rules of the design review
 keeps its FFE, DFE and gain trim over a TRAINING restart, and the hold-off
 coast comes two cycles after the hold-off. Only the follower runs of review
 case 45 above include them.
+
+Collapse restart of the leader
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the leader's last TRAINING step the cycle model starts a pair again when
+it stays in the state of least output power. A pair that is failing for
+8,192 cycles in a row, or not good for 32,768 cycles in a row, has its FFE,
+DFE and gain trim reinitialized and its ``A_mse``, ``A_sig`` and ``A_pol``
+restarted, and the schedule goes back to step 12, where the DFE and the gain
+trim acquire with the FFE held. The pair then takes the other of its two FFE
+starts. The first is the main tap alone. The second adds tap ``P-1`` at 0.75
+and tap ``P+1`` at -0.25, which moves the pair's cursor half a symbol later
+and opens the eye of a pulse whose two largest samples are nearly equal. Each
+restart toggles the start, and every pair returns to the first start when
+the averages of the whole port restart. The rule is the model's default, and
+the block does not have it yet. You turn it off with ``--register
+collapse_hold=0 --register collapse_slow_hold=0``.
+
+.. list-table:: Study registers of the collapse restart
+   :header-rows: 1
+
+   * - Register
+     - Default
+     - Meaning
+   * - ``collapse_hold``
+     - 0x2000
+     - cycles a pair must meet ``collapse_rule`` before it restarts (0 turns
+       this hold off)
+   * - ``collapse_rule``
+     - 0
+     - condition of ``collapse_hold``, failing (0) or not good (1)
+   * - ``collapse_slow_hold``
+     - 0x8000
+     - cycles a pair must be not good before it restarts (0 turns this hold
+       off)
+   * - ``collapse_steps``
+     - 0x4000
+     - steps in which the rule acts, one bit per step (step 14)
+   * - ``collapse_jump``
+     - 12
+     - step that the schedule goes back to (16 keeps the step)
+   * - ``collapse_gain``
+     - 0
+     - 0 restarts the gain trim at GAIN_INIT, otherwise at the lowest trim of
+       the other pairs times ``collapse_gain / 256``
+   * - ``alt_pre_init``, ``alt_pre2_init``, ``alt_post_init``
+     - 0x3_0000, 0, 0xF_0000
+     - second start of taps ``P-1``, ``P-2`` and ``P+1``, stored as
+       FFE_MAIN_INIT is
+
+The records give ``collapse_restarts`` and ``second_start`` per pair,
+``collapse_jumps`` per start-up and ``checkpoints``, the SNR of every pair
+from ``A_mse`` at 0, 8,192, 16,384, 32,768, 49,152 and 65,536 cycles into the
+first step 14.
+
+The model also takes the line channels of ``bgt_channel.py --kind line``,
+with their ADC noise added after the gain, and a point of ``--points`` can
+give the partner's delay as a seventh field. The reported leader start after
+a follower start at 0 m (``closed_eye_restart_0m_leader``) was run on a line
+channel made as ``line_restart_0m_leader`` but with the pair phases at which
+the block samples at the second start (``--pair-phases=0.143,0.506,0.424,0.359``,
+AFE phase 0, partner 14,000 cycles after TRAINING). Without the rule the model
+reproduces the fault. Pair 1 stays near 7 dB, pair 2 settles near 17 dB,
+pairs 0 and 3 reach 42 and 23 dB, and no OK comes within 150,000 cycles. With
+the pair phases of the Makefile rule (0.34, 0.51, 0.42 and 0.05) it fails in
+the same way, with pair 1 near 7 dB and pair 2 near 17.5 dB. With the rule
+both reach OK, at 260,138 and 261,550 symbols, and the second makes no
+decision error in DATA (the first was run with the grid and passed as well).
+
+The candidates were run on the 48 leaders at 0 and 50 m (``--roles leader
+--lengths 0,50 --phases 4``) with the reported point added to the same batch,
+on one process per run. The rows are in the order of the runs. The second
+start of the first two restart rows is tap ``P-1`` at 1.0 alone, and of the
+others tap ``P-1`` at 0.75 with tap ``P+1`` at -0.25.
+
+.. list-table:: Leaders at 0 and 50 m with the collapse restart
+   :header-rows: 1
+
+   * - Restart
+     - Passing of 48
+     - Reported point
+   * - none
+     - 29
+     - fails
+   * - not good for 16,384 cycles, no jump
+     - 31
+     - fails
+   * - not good for 16,384 cycles, jump to step 12
+     - 34
+     - fails
+   * - the same with the second start changed
+     - 36
+     - fails
+   * - the same, jump to step 13
+     - 33
+     - fails
+   * - not good for 16,384 cycles, jump to step 12, trim from the other pairs
+     - 36
+     - fails
+   * - the same, not good for 8,192 cycles
+     - 36
+     - fails
+   * - failing for 8,192 cycles, jump to step 12, trim at GAIN_INIT
+     - 39
+     - fails
+   * - failing for 8,192 or not good for 24,576 cycles
+     - 40
+     - OK at 244,662 symbols
+   * - failing for 8,192 or not good for 32,768 cycles (default)
+     - 40
+     - OK at 260,138 symbols
+   * - failing for 8,192 or not good for 49,152 cycles
+     - 40
+     - OK at 293,560 symbols
+   * - failing for 4,096 or not good for 32,768 cycles
+     - 40
+     - OK at 252,428 symbols
+   * - failing for 16,384 or not good for 32,768 cycles
+     - 37
+     - fails
+
+The holds sit in the middle of the range that the grid gives. Most collapsed
+pairs are at 6 to 7 dB when step 14 starts and stay there, so a failing hold
+of 4,096 or 8,192 cycles finds them. With 16,384 cycles three start-ups fail
+that needed two or three restarts with 8,192. The grid does not tell 4,096
+from 8,192, and the longer one is taken so that a pair still rising through
+10 dB early in the step is not restarted. A pair that is still converging is
+mostly at 9 to 15 dB when step 14 starts, and some of them, pair 3 of the
+reported point among them, reach 18 dB only 16,000 to 32,000 cycles into the
+step. A not-good hold of 16,384 cycles or less restarts them and loses the
+start-up, while 24,576 to 49,152 cycles pass the same 40 points and the
+reported one, the longest only 6,000 symbols inside the target.
+
+The jump to step 12 matters, because a pair that restarts in step 14 acquires
+at the tracking shifts and mostly falls back into the same state. Step 12 also
+adapts the cancellers from the residual at shift 10, which in a traced 50 m
+start-up took the other pairs from about 27 dB down to 14 dB for its 8,192
+cycles, after which they recovered in step 13. Jumping to step 13 instead
+skips the acquisition of the DFE and the gain trim with the FFE held, and
+fewer restarted pairs open.
+
+The default was run again with a second stimulus seed (``--seed 2``) and on
+the 24 leaders at 100 m (``--lengths 100``, stimulus seed 1), each against
+the same run without the rule.
+
+.. list-table:: Leaders with and without the default restart
+   :header-rows: 1
+
+   * - Start-ups
+     - Stimulus seed 1, without and with
+     - Stimulus seed 2, without and with
+   * - 0 m, nominal
+     - 9 and 12 of 12
+     - 9 and 11 of 12
+   * - 0 m, near full scale
+     - 10 and 12 of 12
+     - 10 and 12 of 12
+   * - 50 m, nominal
+     - 3 and 5 of 12
+     - 2 and 4 of 12
+   * - 50 m, near full scale
+     - 7 and 11 of 12
+     - 8 and 11 of 12
+   * - 100 m, nominal
+     - 0 and 0 of 12
+     - not run
+   * - 100 m, near full scale
+     - 2 and 5 of 12
+     - not run
+
+One start-up at 0 and 50 m that passed without the rule fails with it (50 m,
+nominal, channel seed 2, phase 0, stimulus seed 1). Its pair 3 settled slowly
+to 21 dB without the rule, and the rule restarts it. The 50 m nominal
+start-ups that still fail restart their collapsed pairs with both starts
+until the limit, and each jump takes the other pairs down again. At 100 m
+nominal every start-up still fails, and the repeated jumps leave more pairs
+near 6 dB at the limit than without the rule. A maxwait expiry then trains
+the port again from the initial values.
+
+A start chosen once per pair was measured as well. The model keeps an
+average ``A_pre`` of the decision times the sample before the main tap's
+(shift 8, as ``A_pol``) and notes ``A_pre / A_pol`` at the ends of steps 11
+and 12, before the FFE adapts. A pair whose largest sample follows a large
+one should show a large ratio. At the end of step 11 the 24 pairs that are
+below 10 dB when step 14 starts (in the default run) give 0.32 to 0.49, while
+87 of the other 168 give 0.32 or more. At the end of step 12 both groups
+spread over -0.12 to 0.38. No threshold separates them, because the
+decisions of these steps do not yet follow the partner, so this start choice
+was not run on the grid. A schedule change that keeps the taps beside the
+main tap from forming a difference filter was not run either.
+
+The follower grid was not run again. The rule acts only in the leader's
+TRAINING, so the follower's start-ups are unchanged by it.
 
 Register, reset and rule tests
 ------------------------------
