@@ -1404,8 +1404,12 @@ both reach OK, at 260,138 and 261,550 symbols, and the second makes no
 decision error in DATA (the first was run with the grid and passed as well).
 
 The candidates were run on the 48 leaders at 0 and 50 m (``--roles leader
---lengths 0,50 --phases 4``) with the reported point added to the same batch,
-on one process per run. The rows are in the order of the runs. The second
+--lengths 0,50 --phases 4``) with the reported point added, in one batch of
+49 or two of 25 and 24. The row without a restart is a run of two batches of
+24 without the reported point, which was run on its own. Because the points
+of a batch share one random stream, a point that no rule touches can still
+change its start-up time slightly from run to run. The rows are in the order
+of the runs. The second
 start of the first two restart rows is tap ``P-1`` at 1.0 alone, and of the
 others tap ``P-1`` at 0.75 with tap ``P+1`` at -0.25.
 
