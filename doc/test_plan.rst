@@ -1529,8 +1529,10 @@ decisions of these steps do not yet follow the partner, so this start choice
 was not run on the grid. A schedule change that keeps the taps beside the
 main tap from forming a difference filter was not run either.
 
-The follower grid was not run again. The rule acts only in the leader's
-TRAINING, so the follower's start-ups are unchanged by it.
+The follower grid was not run again, because the rule acts only in the
+leader's TRAINING. Four followers at 0 and 50 m, one batch each (0 m nominal
+at +150 ppm, 50 m near full scale at -150 ppm, 50 m nominal at +150 ppm and
+0 m near full scale at -150 ppm), gave identical records with and without it.
 
 Register, reset and rule tests
 ------------------------------
