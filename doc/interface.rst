@@ -499,13 +499,36 @@ state except the two cases in `Wait states`_.
      - 0x0020_4D5C
      - [30:0] MSE_GATE, the ``A_mse`` at and above which a step with GATE
        holds the pair's FFE, DFE and gain trim (about 12 dB)
+   * - 0x180
+     - COLLAPSE_HOLD
+     - RW
+     - 0x8000_2000
+     - [15:0] FAILING, [31:16] SLOW, the holds of the collapse restart in
+       cycles
+   * - 0x184
+     - COLLAPSE_STEP
+     - RW
+     - 0x0000_000C
+     - [3:0] STEP, the step that the schedule starts at a collapse restart
+   * - 0x188
+     - FFE_ALT_PRE_INIT
+     - RW
+     - 0x0003_0000
+     - [19:0] initial stored value of FFE tap ``P-1`` in the second start,
+       two's complement, clamped to the FFE range when written
+   * - 0x18C
+     - FFE_ALT_POST_INIT
+     - RW
+     - 0x000F_0000
+     - [19:0] initial stored value of FFE tap ``P+1`` in the second start,
+       two's complement, clamped to the FFE range when written
    * - 0x200 + 8s
      - STEP_CTRL[s]
      - RW
      - see below
      - [4:0] MASK, [5] AGC, [6] AGC_DOWN_ONLY, [8] RESIDUAL,
        [10:9] TIMING_MODE, [11] STATUS_HOLD, [12] EXIT_FAR_END, [13] LAST,
-       [14] GATE, [31:16] DURATION (units of 256 cycles)
+       [14] GATE, [15] COLLAPSE, [31:16] DURATION (units of 256 cycles)
    * - 0x204 + 8s
      - STEP_SHIFT[s]
      - RW
@@ -564,7 +587,7 @@ reset schedule:
      - 0x0020_001F
      - 0x0094_9D29
    * - 14
-     - 0x0000_201F
+     - 0x0000_A01F
      - 0x00A5_214A
    * - 15
      - 0x0000_241F
@@ -770,3 +793,12 @@ Requests that meet
    * - A maxwait expiry in the cycle of a windup restart
      - both act: the expiry is counted and sets STICKY.MAXWAIT, and the FFE,
        DFE and gain trim are reinitialized while the cancellers are kept
+   * - A collapse restart in the cycle of a restart of the schedule (the
+       first cycle of TRAINING, a maxwait expiry or RETRAIN)
+     - both act: the pair is reinitialized from the first start, every
+       start bit is cleared, and the schedule starts at the first step of the
+       phase instead of COLLAPSE_STEP
+   * - A collapse restart and the negated-pair rule for one pair in one cycle
+     - both act, and the pair is reinitialized once from its new start
+   * - A collapse restart in the cycle in which the current step would end
+     - the schedule starts COLLAPSE_STEP

@@ -547,10 +547,12 @@ Reinitialization and gain steps
 
 A reinitialization of a unit sets every coefficient of the unit, in every pair,
 at the end of one cycle: echo, NEXT and DFE to 0, the FFE taps to 0 except the
-main tap, which takes FFE_MAIN_INIT, and the gain trim to GAIN_INIT (both as
-held in that cycle). A frozen unit is never reinitialized. The negated-pair
-rule of `Loc_rcvr_status`_ reinitializes the FFE, DFE and gain trim of one pair
-alone in the same way.
+main tap, which takes FFE_MAIN_INIT, and the gain trim to GAIN_INIT (each as
+held in that cycle). In a pair that takes its second start (see `Collapse
+restart`_) the FFE taps ``P-1`` and ``P+1`` take FFE_ALT_PRE_INIT and
+FFE_ALT_POST_INIT instead. A frozen unit is never reinitialized. The
+negated-pair rule of `Loc_rcvr_status`_ and the collapse restart reinitialize
+the FFE, DFE and gain trim of one pair alone in the same way.
 
 A step of the AFE gain code by the gain loop is compensated in the gain trim of
 every pair, ``AGC_COMP_DELAY`` = 9 cycles after the cycle in which the loop
@@ -758,6 +760,8 @@ and ADAPT_STEP) gives:
   forced NOT_OK,
 * GATE, which holds the FFE, DFE and gain trim of a pair while its MSE is at
   or above MSE_GATE (see `Control`_). It has no field in ADAPT_CTRL.
+* COLLAPSE, which lets the collapse restart act (see `Collapse restart`_).
+  It has no field in ADAPT_CTRL.
 
 In software mode the schedule, its step timer, the far-end flag and STATUS.STEP
 run on as they would without it. STATUS.STEP shows the index of the last step
@@ -784,7 +788,9 @@ expiry, at a windup restart and at a retrain command: ``A_mse`` takes its
 maximum (``2**31 - 1``) and
 ``A_sig`` and ``A_res`` take 0, so an average must settle before it can qualify
 the status. Entering DATA keeps the averages, so a link that qualified in
-TRAINING does not fail while they settle again.
+TRAINING does not fail while they settle again. A collapse restart restarts
+``A_mse``, ``A_sig`` and ``A_pol`` of its own pair only (see `Collapse
+restart`_).
 With ``E[a**2] = 2``, ``A_sig`` settles at ``2**25``. A slicer SNR of ``S`` dB
 gives ``A_mse = 2**25 * 10**(-S/10)``.
 
@@ -944,7 +950,9 @@ follower's TRAINING steps do not acquire timing again. In DATA the status drop
 then takes the port back through IDLE, where the cold restart happens.
 
 The initial values are FFE_MAIN_INIT and GAIN_INIT for the FFE main tap and the
-gain trim, 0 for every other coefficient, the AFE register's PHASE (with a zero
+gain trim, FFE_ALT_PRE_INIT and FFE_ALT_POST_INIT for the FFE taps ``P-1``
+and ``P+1`` of a pair that takes its second start (see `Collapse restart`_),
+0 for every other coefficient, the AFE register's PHASE (with a zero
 fraction and a zero integrator) for the timing loop and its GAIN for the gain
 code.
 
@@ -978,6 +986,66 @@ Note that FREQ_LIMIT must keep the partner's offset below seven eighths of the
 limit. A follower locked to a larger offset in SILENT otherwise restarts every
 WINDUP_HOLD cycles. The reset value of FREQ_LIMIT puts 150 ppm at 0.61 of the
 limit.
+
+Collapse restart
+~~~~~~~~~~~~~~~~
+
+The leader's phase is fixed, so a pair whose skew puts two nearly equal
+samples at its pulse peak starts with a closed eye. Its decisions then follow
+the larger sample, the DFE takes the wrong symbol, and the FFE turns the taps
+beside the main tap into a difference filter, so that the output power, the
+decisions and the gain-trim updates all shrink and the pair stays near 6 dB.
+The collapse restart starts such a pair again from its other FFE start.
+
+Each pair has a start bit ``ALT``. With ``ALT`` clear a reinitialization of
+the pair's FFE gives the first start (the main tap alone). With ``ALT`` set it
+gives the second start, which adds FFE_ALT_PRE_INIT at tap ``P-1`` and
+FFE_ALT_POST_INIT at tap ``P+1`` (0.75 and -0.25 at reset). The second start
+moves the pair's cursor about half a symbol later, which opens the eye of a
+pulse whose two largest samples are nearly equal. Every reinitialization of a pair's FFE (a
+cold restart, a retrain, a maxwait expiry, a windup restart, the negated-pair
+rule or this rule) uses ``ALT`` as it stands after the cycle in which it
+acts.
+
+The rule has two run counters per pair. The failing counter runs on the
+condition that the pair is failing, and the slow counter on the condition that
+it is not good, both as Loc_rcvr_status defines them for the symbol set of the
+cycle. The rule acts in a cycle in which the role is leader, the phase is
+TRAINING, the step has COLLAPSE set, ADAPT_CTRL.SOFTWARE is clear and the pair
+is in STATUS_PAIRS. In every other cycle both counters of the pair restart.
+They also restart at every restart of the schedule and at every collapse
+restart of any pair. The rule fires for a pair when its failing counter
+reaches FAILING (COLLAPSE_HOLD[15:0], 8,192 cycles at reset) or its slow
+counter reaches SLOW (COLLAPSE_HOLD[31:16], 32,768 cycles at reset), by the
+rule of `Run counters`_.
+
+At the end of a cycle in which the rule fires for one or more pairs, for each
+of those pairs:
+
+* ``ALT`` is inverted,
+* its FFE, DFE and gain trim are reinitialized from the new start, each unless
+  frozen,
+* ``A_mse`` takes its maximum and ``A_sig`` and ``A_pol`` take 0,
+* its failing run counter and negated-pair run counter restart, and so does
+  the good run counter of the status.
+
+At the end of that cycle the schedule also starts step COLLAPSE_STEP (12 at
+reset), taking its copy from the table and its step timer from 0 as at any
+step start, and this wins over the end of the current step in the same cycle.
+This is not a restart of the schedule: the status, the far-end flag, the
+timers and the averages of the other pairs are kept. The step
+taken, 12 in the reset schedule, acquires the DFE and the gain trim with the
+FFE held, as after the far end first appeared.
+
+``ALT`` of every pair is cleared in reset, at the end of every IDLE cycle and
+at every restart of all the averages (the first cycle of SILENT or
+TRAINING, a maxwait expiry, a windup restart and a retrain command). Such a
+clear wins over the inversion, and a restart of the schedule in the same cycle
+wins over the jump to COLLAPSE_STEP, so the pair that fired is reinitialized
+from the first start and the schedule starts at the first step of the phase.
+Where the negated-pair rule fires for the same pair in the same cycle, both
+act and the pair takes the new start. The rule does not count its restarts,
+but STATUS.STEP shows the jump.
 
 Timing recovery
 ---------------
@@ -1239,7 +1307,7 @@ gain trim.
      - all five units
      - 10, 10, 8, 10, 10
      - hold
-     - LAST
+     - LAST, COLLAPSE
      -
    * - 15
      - DATA, both roles, and leader SILENT
