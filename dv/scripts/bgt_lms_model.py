@@ -1386,7 +1386,8 @@ class PortBatch:
         # Collapse restart of the leader's pairs
         collapsed = np.zeros((self.batch, PAIRS), dtype=bool)
         if regs["collapse_hold"] or regs["collapse_slow_hold"]:
-            acts = leader_training[:, None] & (((regs["collapse_steps"] >> step) & 1).astype(bool))[:, None]
+            acts = (leader_training[:, None] & (((regs["collapse_steps"] >> step) & 1).astype(bool))[:, None]
+                    & counted)
             condition = ~good if regs["collapse_rule"] else failing
             if regs["collapse_hold"]:
                 collapsed = acts & condition & (self.collapse_run + 1 >= regs["collapse_hold"])

@@ -126,10 +126,13 @@ package bgt_pkg;
     step_t [ADAPT_UNITS-1:0] step;
   } adapt_ctrl_t;
 
-  // Coefficient initial values, loaded on a reinitialization
+  // Coefficient initial values, loaded on a reinitialization. A pair that
+  // takes its second start also loads taps P-1 and P+1.
   typedef struct packed {
     logic signed [FFE_COEF_W-1:0] ffe_main;
     logic [GAIN_COEF_W-1:0]       gain;
+    logic signed [FFE_COEF_W-1:0] ffe_alt_pre;
+    logic signed [FFE_COEF_W-1:0] ffe_alt_post;
   } coef_init_t;
 
   // Gain-trim compensation of one AFE gain-code step, factors u17.16
@@ -169,7 +172,7 @@ package bgt_pkg;
 
   typedef struct packed {
     logic [STEP_DURATION_W-1:0] duration;
-    logic                       reserved_high;
+    logic                       collapse;
     logic                       gate;
     logic                       last;
     logic                       exit_far_end;
@@ -255,6 +258,9 @@ package bgt_pkg;
     set_threshold_t [1:0]       threshold;
     average_t                   far_end_level;
     average_t                   mse_gate;
+    hold_time_t                 collapse_failing_hold;
+    hold_time_t                 collapse_slow_hold;
+    sched_index_t               collapse_step;
   } seq_config_t;
 
   // Timing loop configuration
