@@ -599,3 +599,31 @@ known failure here, and it covers no case.
        start-up study (test plan, Start-up study).
        ``closed_eye_restart_0m_leader`` is still a listed known failure, so
        the case is not covered at 0 m after a follower start.
+   * - 56
+     - The sequencer checker's assertion that a windup restart keeps the echo
+       and NEXT coefficients took the windup restart alone. A RETRAIN write
+       that completes one cycle before the windup restart acts in the same
+       cycle and, as specified, reinitializes the cancellers too, so the
+       assertion stopped a correct simulation.
+     - medium
+     - The assertion excepts a retrain acting in the same cycle, and a second
+       assertion requires the cancellers to be reinitialized then. The other
+       windup, reinitialization and restart assertions were read against a
+       coincident retrain and a coincident maxwait expiry and needed no
+       change. The interface states both outcomes.
+     - ``windup_retrain`` and ``windup_maxwait``.
+   * - 57
+     - The finest used LSB of an echo or NEXT coefficient was ``2**-11``
+       level. Rounding 272 coefficients to it leaves about ``1e-5`` level
+       squared, which is less than 45 dB below an echo plus NEXT weaker than
+       about 0.55 level rms at the FFE output. Eight draws at 0.36 to 0.53
+       level rms with ideal coefficients gave 41.4 to 44.7 dB, and an echo of
+       0.65 level rms adapted from the residual stopped at 44.3 dB.
+     - medium
+     - The output shift ranges from -4 to 3, with the estimate rounded once to
+       the ``2**-11`` level of the canceller sum below 0, and CANCEL_SHIFT has
+       three-bit fields. The residual target states the weakest echo for which
+       it holds, 0.3 level rms at the FFE output, where the rounding of ``f``
+       and ``y`` alone leaves the residual about 45 dB down.
+     - ``echo_cancel_weak``, ``echo_cancel_strong``, ``adapt_residual_weak``
+       and the sweep of the test plan (Weak echoes).
