@@ -191,7 +191,7 @@ state except the two cases in `Wait states`_.
    * - 0x000
      - ID
      - RO
-     - 0x4247_5402
+     - 0x4247_5403
      - block identifier and version
    * - 0x004
      - CTRL
@@ -232,7 +232,8 @@ state except the two cases in `Wait states`_.
      - RW
      - 0x0000_0000
      - [8p+2:8p] echo shift ``SE_p``, [8p+6:8p+4] NEXT shift ``SN_p``, each
-       two's complement, -4 to 3
+       two's complement, -4 to 3. This layout differs from that of ID
+       version 0x02, whose fields were two bits wide at 4p and 4p+2
    * - 0x020
      - COEF_ADDR
      - RW
@@ -504,7 +505,7 @@ state except the two cases in `Wait states`_.
      - RW
      - 0x8000_2000
      - [15:0] FAILING, [31:16] SLOW, the holds of the collapse restart in
-       cycles
+       cycles (0 turns the condition off)
    * - 0x184
      - COLLAPSE_STEP
      - RW
@@ -522,6 +523,11 @@ state except the two cases in `Wait states`_.
      - 0x000F_0000
      - [19:0] initial stored value of FFE tap ``P+1`` in the second start,
        two's complement, clamped to the FFE range when written
+   * - 0x190
+     - COLLAPSE_START
+     - RO
+     - 0x0000_0000
+     - [3:0] ``ALT`` of each pair (1: the second FFE start)
    * - 0x200 + 8s
      - STEP_CTRL[s]
      - RW

@@ -260,8 +260,8 @@ The echo estimate of pair ``p`` uses its own history::
 selects the weight of one used-coefficient LSB, ``2**(SE_p - 11)`` level, so
 that the 14 used bits cover the echo level of the installation. For ``SE_p``
 of 0 and above the estimate is exact. Below 0 it is rounded once to the
-``2**-11`` level of the canceller sum, which adds about ``2**-22 / 12`` level
-squared of noise per estimate. Set each
+``2**-11`` level of the canceller sum, which adds at most ``2**-22 / 8`` level
+squared of noise and a mean of at most ``2**-13`` level per estimate. Set each
 shift to the smallest value at which the largest coefficient of the
 installation fits the used range.
 
@@ -516,7 +516,9 @@ with ``S`` the canceller's output shift. Each step of ``u`` halves ``mu``. The
 reset schedule's echo and NEXT shifts are chosen for ``S`` of 0 to 3. With a
 shift below 0 each update is ``2**-S`` times smaller in level units, so you
 must lower the echo and NEXT step shifts of the schedule by ``-S`` to keep its
-adaptation times.
+adaptation times. The step shifts are common to the four pairs, so lower them
+by the largest ``-S`` of the unit's pairs and keep those pairs' shifts within
+one of each other, so that no pair's step grows more than twofold.
 
 Control
 ~~~~~~~
@@ -719,7 +721,8 @@ SCHED_START gives the first step of each role in SILENT, TRAINING and DATA. A
 step lasts at least ``DURATION * 256`` cycles. It ends at the end of the first
 cycle in which its step timer has reached that count and, when EXIT_FAR_END is
 set, the far-end flag is set. The next step is the following table entry (15
-wraps to 0). A step with LAST set lasts until the phase changes.
+wraps to 0). A step with LAST set lasts until the phase changes, a restart
+of the schedule or a collapse restart (see `Collapse restart`_).
 
 The sequencer holds the index of the current step and a copy of its control
 word and shifts, taken from the table when the step starts. The step that
@@ -1007,17 +1010,22 @@ cold restart, a retrain, a maxwait expiry, a windup restart, the negated-pair
 rule or this rule) uses ``ALT`` as it stands after the cycle in which it
 acts.
 
-The rule has two run counters per pair. The failing counter runs on the
+The rule has two run counters per pair. The collapse counter runs on the
 condition that the pair is failing, and the slow counter on the condition that
 it is not good, both as Loc_rcvr_status defines them for the symbol set of the
-cycle. The rule acts in a cycle in which the role is leader, the phase is
-TRAINING, the step has COLLAPSE set, ADAPT_CTRL.SOFTWARE is clear and the pair
-is in STATUS_PAIRS. In every other cycle both counters of the pair restart.
-They also restart at every restart of the schedule and at every collapse
-restart of any pair. The rule fires for a pair when its failing counter
-reaches FAILING (COLLAPSE_HOLD[15:0], 8,192 cycles at reset) or its slow
-counter reaches SLOW (COLLAPSE_HOLD[31:16], 32,768 cycles at reset), by the
-rule of `Run counters`_.
+cycle. The rule acts for a pair in a cycle in which the role is leader, the
+phase is TRAINING, the step has COLLAPSE set, ADAPT_CTRL.SOFTWARE is clear,
+the status held in the cycle is NOT_OK, the pair is in STATUS_PAIRS and its
+FFE is not frozen (neither FREEZE.FFE nor FREEZE.GLOBAL). Both counters of a
+pair restart in every cycle in which the rule does not act for it, at every
+restart of the schedule and at every collapse restart of any pair. The rule
+fires for a pair when its collapse counter reaches FAILING (COLLAPSE_HOLD[15:0],
+8,192 cycles at reset) or its slow counter reaches SLOW (COLLAPSE_HOLD[31:16],
+32,768 cycles at reset), by the rule of `Run counters`_. A hold of 0 turns its
+own condition off. Because the rule needs the status NOT_OK, it never takes a
+pair from a port that has qualified, and a pair that stays failing drops the
+status after FAIL_HOLD cycles, before the collapse counter fires at its reset
+hold.
 
 At the end of a cycle in which the rule fires for one or more pairs, for each
 of those pairs:
@@ -1026,8 +1034,8 @@ of those pairs:
 * its FFE, DFE and gain trim are reinitialized from the new start, each unless
   frozen,
 * ``A_mse`` takes its maximum and ``A_sig`` and ``A_pol`` take 0,
-* its failing run counter and negated-pair run counter restart, and so does
-  the good run counter of the status.
+* its negated-pair run counter restarts, and so does the good run counter of
+  the status.
 
 At the end of that cycle the schedule also starts step COLLAPSE_STEP (12 at
 reset), taking its copy from the table and its step timer from 0 as at any
@@ -1045,7 +1053,11 @@ wins over the jump to COLLAPSE_STEP, so the pair that fired is reinitialized
 from the first start and the schedule starts at the first step of the phase.
 Where the negated-pair rule fires for the same pair in the same cycle, both
 act and the pair takes the new start. The rule does not count its restarts,
-but STATUS.STEP shows the jump.
+but STATUS.STEP shows the jump and COLLAPSE_START shows ``ALT`` of every pair.
+
+COLLAPSE_STEP must name a leader TRAINING step without GATE from which the
+schedule reaches a step with COLLAPSE. A step with GATE would hold the pair
+that fired, because its ``A_mse`` starts at the maximum.
 
 Timing recovery
 ---------------
@@ -1336,11 +1348,14 @@ which close the eye at the start of acquisition. An FFE that adapts on
 decisions that do not yet follow the partner then falls into a state of least
 output power (the taps next to the main tap near -0.5 to -1, the gain trim at
 its limit) or settles on the negated partner symbols, and it does not leave
-either state. The leader holds its phase, so such a pair stays closed for the
-whole start. The FFE is held in step 12 so that the DFE's first tap can open
-such an eye first, but this does not free every such pair, and a summed FFE
-start (tap ``P-1`` at 1.25) left the same pairs in that state in the start-up
-study of the test plan. The polarity rule of `Loc_rcvr_status`_ keeps a
+either state. The leader holds its phase, so such a pair stays closed unless
+its equalizer starts again from another start. The FFE is held in step 12 so
+that the DFE's first tap can open such an eye first, but this does not free
+every such pair, and a summed FFE start (tap ``P-1`` at 1.25) left the same
+pairs in that state in the start-up study of the test plan. Step 14 therefore
+has COLLAPSE set, and a pair that stays failing or stays short of good there
+is started again from its other FFE start by the collapse restart, with the
+schedule back at step 12. The polarity rule of `Loc_rcvr_status`_ keeps a
 negated pair from qualifying and starts its equalizer again, and the windup
 restart starts the follower's acquisition again when such a start drags its
 frequency to the limit.
@@ -1368,7 +1383,8 @@ a few decision errors per thousand symbols. Note that a pair can still enter
 DATA near 19 dB and make PAM5 decision errors, as 1 of 6 followers at 0 m near
 full scale did in the start-up study. Note also that a 100 m pair that
 converges settles at 17 to 22 dB in the start-up study. A pair that settles
-below MSE_OK_TRAINING is neither good nor failing, so the port waits for a
+below MSE_OK_TRAINING is neither good nor failing. The leader then restarts
+it by the collapse restart after SLOW cycles, and the follower waits for a
 maxwait expiry, which comes after the start-up target. The follower's first OK in SILENT waits for the same
 hold.
 
@@ -1390,9 +1406,9 @@ figures prints it against its target.
    * - Residual echo plus NEXT
      - steady state on 0 m cable, the ADC's quantization excluded, echo plus
        NEXT of at least 0.3 level rms at the FFE output, and the output
-       shifts set by the rule of `Echo and NEXT cancellers`_. Below that
-       level the rounding of ``f`` and ``y`` to 1/256 level alone is less
-       than 45 dB below the echo
+       shifts set by the rule of `Echo and NEXT cancellers`_. Near that
+       level the rounding of ``f`` and ``y`` to 1/256 level alone leaves the
+       residual about 45 dB below the echo
      - at least 45 dB below the canceller's input echo power
    * - Loc_rcvr_status OK
      - both roles, with 150 ppm between the two clocks
