@@ -1387,7 +1387,7 @@ class PortBatch:
         collapsed = np.zeros((self.batch, PAIRS), dtype=bool)
         if regs["collapse_hold"] or regs["collapse_slow_hold"]:
             acts = (leader_training[:, None] & (((regs["collapse_steps"] >> step) & 1).astype(bool))[:, None]
-                    & counted)
+                    & counted & ~self.status[:, None])
             condition = ~good if regs["collapse_rule"] else failing
             if regs["collapse_hold"]:
                 collapsed = acts & condition & (self.collapse_run + 1 >= regs["collapse_hold"])
