@@ -1308,6 +1308,7 @@ class PortBatch:
         ok_level = self.levels["mse_ok"][symbol_set][:, None]
         fail_level = self.levels["mse_fail"][symbol_set][:, None]
         counted = self.counted
+        status_held = self.status.copy()
 
         # Status rules on the averages held in this cycle. The good run also pauses while a
         # counted pair is held off, because its averages are frozen then.
@@ -1387,7 +1388,7 @@ class PortBatch:
         collapsed = np.zeros((self.batch, PAIRS), dtype=bool)
         if regs["collapse_hold"] or regs["collapse_slow_hold"]:
             acts = (leader_training[:, None] & (((regs["collapse_steps"] >> step) & 1).astype(bool))[:, None]
-                    & counted & ~self.status[:, None])
+                    & counted & ~status_held[:, None])
             condition = ~good if regs["collapse_rule"] else failing
             if regs["collapse_hold"]:
                 collapsed = acts & condition & (self.collapse_run + 1 >= regs["collapse_hold"])
