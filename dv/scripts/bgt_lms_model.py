@@ -1417,7 +1417,6 @@ class PortBatch:
                 self.polarity = np.where(collapsed, 0.0, self.polarity)
                 self.precursor = np.where(collapsed, 0.0, self.precursor)
                 self.good_run = np.where(collapsed, 0, self.good_run)
-                self.fail_run = np.where(collapsed, 0, self.fail_run)
                 self.negated_run = np.where(collapsed, 0, self.negated_run)
                 self.collapse_restarts += collapsed
 
