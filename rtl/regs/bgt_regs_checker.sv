@@ -89,6 +89,8 @@ module bgt_regs_checker
   localparam logic [APB_ADDR_W-1:0] ADDR_AVERAGE = APB_ADDR_W'('h150);
   localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD_FIRST = APB_ADDR_W'('h160);
   localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD_LAST = APB_ADDR_W'('h17C);
+  localparam logic [APB_ADDR_W-1:0] ADDR_COLLAPSE_FIRST = APB_ADDR_W'('h180);
+  localparam logic [APB_ADDR_W-1:0] ADDR_COLLAPSE_LAST = APB_ADDR_W'('h18C);
   localparam logic [APB_ADDR_W-1:0] ADDR_SCHED_FIRST = APB_ADDR_W'('h200);
   localparam logic [APB_ADDR_W-1:0] ADDR_SCHED_LAST = APB_ADDR_W'('h27C);
 
@@ -253,6 +255,7 @@ module bgt_regs_checker
       default:
       addr_mapped = in_illegal_tx || in_ffe_sat || in_sum_sat || in_clamp || in_overload ||
           in_averages || ((word_addr >= ADDR_THRESHOLD_FIRST) && (word_addr <= ADDR_THRESHOLD_LAST)) ||
+          ((word_addr >= ADDR_COLLAPSE_FIRST) && (word_addr <= ADDR_COLLAPSE_LAST)) ||
           ((word_addr >= ADDR_SCHED_FIRST) && (word_addr <= ADDR_SCHED_LAST));
     endcase
   end

@@ -51,10 +51,15 @@ module bgt_regs_config
   reg_word_t [THRESHOLD_SETS-1:0] signal_word;
   reg_word_t far_end_level_word;
   reg_word_t mse_gate_word;
+  reg_word_t collapse_hold_word;
+  reg_word_t collapse_step_word;
+  reg_word_t ffe_alt_pre_init_word;
+  reg_word_t ffe_alt_post_init_word;
 
   reg_word_t deskew_clamped;
   reg_word_t ffe_main_clamped;
   reg_word_t gain_init_clamped;
+  reg_word_t ffe_alt_init_clamped;
   logic signed [FFE_COEF_W-1:0] ffe_main_written;
   logic [GAIN_COEF_W-1:0] gain_init_written;
   logic afe_written_s1;
@@ -86,6 +91,21 @@ module bgt_regs_config
     end
   end
 
+  // Clamp either second-start tap as the main tap
+  function automatic reg_word_t clamp_ffe_init(logic signed [FFE_COEF_W-1:0] written);
+    reg_word_t clamped = '0;
+    if (written > FFE_COEF_MAX) begin
+      clamped[FFE_COEF_W-1:0] = FFE_COEF_MAX;
+    end else if (written < -FFE_COEF_MAX) begin
+      clamped[FFE_COEF_W-1:0] = -FFE_COEF_MAX;
+    end else begin
+      clamped[FFE_COEF_W-1:0] = written;
+    end
+    return clamped;
+  endfunction
+
+  assign ffe_alt_init_clamped = clamp_ffe_init(apb_cfg_wdata[FFE_COEF_W-1:0]);
+
   always_comb begin
     gain_init_clamped = '0;
     if (gain_init_written > GAIN_COEF_MAX) begin
@@ -98,32 +118,36 @@ module bgt_regs_config
   // Store the register words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_word          <= '0;
-      afe_word           <= AFE_RESET;
-      shaper_word        <= SHAPER_RESET;
-      deskew_word        <= '0;
-      cancel_shift_word  <= '0;
-      ffe_main_init_word <= FFE_MAIN_INIT_RESET;
-      gain_init_word     <= GAIN_INIT_RESET;
-      adapt_ctrl_word    <= '0;
-      adapt_step_word    <= '0;
-      freeze_word        <= '0;
-      timing_gain_word   <= TIMING_GAIN_RESET;
-      timing_target_word <= TIMING_TARGET_RESET;
-      timing_scale_word  <= TIMING_SCALE_RESET;
-      timing_limit_word  <= TIMING_LIMIT_RESET;
-      agc_ctrl_word      <= AGC_CTRL_RESET;
-      agc_band_word      <= AGC_BAND_RESET;
-      sched_start_word   <= SCHED_START_RESET;
-      timers_word        <= TIMERS_RESET;
-      status_hold_word   <= STATUS_HOLD_RESET;
-      hold_times_word    <= HOLD_TIMES_RESET;
-      average_word       <= AVERAGE_RESET;
-      mse_ok_word        <= {MSE_OK_TRAINING_RESET, MSE_OK_PAM5_RESET};
-      mse_fail_word      <= {MSE_FAIL_TRAINING_RESET, MSE_FAIL_PAM5_RESET};
-      signal_word        <= {SIGNAL_TRAINING_RESET, SIGNAL_PAM5_RESET};
-      far_end_level_word <= FAR_END_LEVEL_RESET;
-      mse_gate_word      <= MSE_GATE_RESET;
+      ctrl_word              <= '0;
+      afe_word               <= AFE_RESET;
+      shaper_word            <= SHAPER_RESET;
+      deskew_word            <= '0;
+      cancel_shift_word      <= '0;
+      ffe_main_init_word     <= FFE_MAIN_INIT_RESET;
+      gain_init_word         <= GAIN_INIT_RESET;
+      adapt_ctrl_word        <= '0;
+      adapt_step_word        <= '0;
+      freeze_word            <= '0;
+      timing_gain_word       <= TIMING_GAIN_RESET;
+      timing_target_word     <= TIMING_TARGET_RESET;
+      timing_scale_word      <= TIMING_SCALE_RESET;
+      timing_limit_word      <= TIMING_LIMIT_RESET;
+      agc_ctrl_word          <= AGC_CTRL_RESET;
+      agc_band_word          <= AGC_BAND_RESET;
+      sched_start_word       <= SCHED_START_RESET;
+      timers_word            <= TIMERS_RESET;
+      status_hold_word       <= STATUS_HOLD_RESET;
+      hold_times_word        <= HOLD_TIMES_RESET;
+      average_word           <= AVERAGE_RESET;
+      mse_ok_word            <= {MSE_OK_TRAINING_RESET, MSE_OK_PAM5_RESET};
+      mse_fail_word          <= {MSE_FAIL_TRAINING_RESET, MSE_FAIL_PAM5_RESET};
+      signal_word            <= {SIGNAL_TRAINING_RESET, SIGNAL_PAM5_RESET};
+      far_end_level_word     <= FAR_END_LEVEL_RESET;
+      mse_gate_word          <= MSE_GATE_RESET;
+      collapse_hold_word     <= COLLAPSE_HOLD_RESET;
+      collapse_step_word     <= COLLAPSE_STEP_RESET;
+      ffe_alt_pre_init_word  <= FFE_ALT_PRE_INIT_RESET;
+      ffe_alt_post_init_word <= FFE_ALT_POST_INIT_RESET;
     end else if (apb_cfg_write) begin
       case (apb_cfg_select)
         SEL_CTRL: ctrl_word <= apb_cfg_wdata & CTRL_BITS;
@@ -155,6 +179,10 @@ module bgt_regs_config
         SEL_SIGNAL_TRAINING: signal_word[1] <= apb_cfg_wdata & THRESHOLD_BITS;
         SEL_FAR_END_LEVEL: far_end_level_word <= apb_cfg_wdata & THRESHOLD_BITS;
         SEL_MSE_GATE: mse_gate_word <= apb_cfg_wdata & THRESHOLD_BITS;
+        SEL_COLLAPSE_HOLD: collapse_hold_word <= apb_cfg_wdata & COLLAPSE_HOLD_BITS;
+        SEL_COLLAPSE_STEP: collapse_step_word <= apb_cfg_wdata & COLLAPSE_STEP_BITS;
+        SEL_FFE_ALT_PRE_INIT: ffe_alt_pre_init_word <= ffe_alt_init_clamped & FFE_ALT_INIT_BITS;
+        SEL_FFE_ALT_POST_INIT: ffe_alt_post_init_word <= ffe_alt_init_clamped & FFE_ALT_INIT_BITS;
         default: ;
       endcase
     end
@@ -194,6 +222,8 @@ module bgt_regs_config
 
   assign reg_pair_coef_init.ffe_main = ffe_main_init_word[FFE_COEF_W-1:0];
   assign reg_pair_coef_init.gain = gain_init_word[GAIN_COEF_W-1:0];
+  assign reg_pair_coef_init.ffe_alt_pre = ffe_alt_pre_init_word[FFE_COEF_W-1:0];
+  assign reg_pair_coef_init.ffe_alt_post = ffe_alt_post_init_word[FFE_COEF_W-1:0];
 
   // Software adaptation control
   assign reg_seq_config.software = adapt_ctrl_word[ADAPT_SOFTWARE_BIT];
@@ -232,6 +262,10 @@ module bgt_regs_config
   assign reg_seq_config.timing_pairs = average_word[AVERAGE_TIMING_PAIRS_LSB+:NUM_PAIRS];
   assign reg_seq_config.far_end_level = far_end_level_word[AVERAGE_W-1:0];
   assign reg_seq_config.mse_gate = mse_gate_word[AVERAGE_W-1:0];
+  assign reg_seq_config.collapse_failing_hold =
+      collapse_hold_word[LOW_HALF_LSB+:$bits(hold_time_t)];
+  assign reg_seq_config.collapse_slow_hold = collapse_hold_word[HIGH_HALF_LSB+:$bits(hold_time_t)];
+  assign reg_seq_config.collapse_step = collapse_step_word[COLLAPSE_STEP_LSB+:SCHED_INDEX_W];
 
   for (genvar set = 0; set < THRESHOLD_SETS; set++) begin : g_threshold
     assign reg_seq_config.threshold[set].mse_ok   = mse_ok_word[set][AVERAGE_W-1:0];
@@ -290,6 +324,10 @@ module bgt_regs_config
       SEL_SIGNAL_TRAINING: cfg_apb_rdata = signal_word[1];
       SEL_FAR_END_LEVEL: cfg_apb_rdata = far_end_level_word;
       SEL_MSE_GATE: cfg_apb_rdata = mse_gate_word;
+      SEL_COLLAPSE_HOLD: cfg_apb_rdata = collapse_hold_word;
+      SEL_COLLAPSE_STEP: cfg_apb_rdata = collapse_step_word;
+      SEL_FFE_ALT_PRE_INIT: cfg_apb_rdata = ffe_alt_pre_init_word;
+      SEL_FFE_ALT_POST_INIT: cfg_apb_rdata = ffe_alt_post_init_word;
       default: cfg_apb_rdata = '0;
     endcase
   end

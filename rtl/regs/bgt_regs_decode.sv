@@ -78,6 +78,10 @@ module bgt_regs_decode
       ADDR_SIGNAL_TRAINING: dec_regs_decode.select = SEL_SIGNAL_TRAINING;
       ADDR_FAR_END_LEVEL: dec_regs_decode.select = SEL_FAR_END_LEVEL;
       ADDR_MSE_GATE: dec_regs_decode.select = SEL_MSE_GATE;
+      ADDR_COLLAPSE_HOLD: dec_regs_decode.select = SEL_COLLAPSE_HOLD;
+      ADDR_COLLAPSE_STEP: dec_regs_decode.select = SEL_COLLAPSE_STEP;
+      ADDR_FFE_ALT_PRE_INIT: dec_regs_decode.select = SEL_FFE_ALT_PRE_INIT;
+      ADDR_FFE_ALT_POST_INIT: dec_regs_decode.select = SEL_FFE_ALT_POST_INIT;
       default: begin
         dec_regs_decode.select = SEL_NONE;
 

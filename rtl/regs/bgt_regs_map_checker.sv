@@ -46,7 +46,7 @@ module bgt_regs_map_checker
   } rw_entry_t;
 
   localparam int WORD_LSB = 2;
-  localparam int FIXED_WORDS = 29;
+  localparam int FIXED_WORDS = 33;
   localparam int RW_WORDS = FIXED_WORDS + 2 * SCHED_STEPS;
   localparam int FFE_INIT_MAX = 524255;
   localparam int GAIN_INIT_MAX = 1048567;
@@ -91,6 +91,10 @@ module bgt_regs_map_checker
   localparam addr_t ADDR_SIGNAL_TRAINING = 'h174;
   localparam addr_t ADDR_FAR_END_LEVEL = 'h178;
   localparam addr_t ADDR_MSE_GATE = 'h17C;
+  localparam addr_t ADDR_COLLAPSE_HOLD = 'h180;
+  localparam addr_t ADDR_COLLAPSE_STEP = 'h184;
+  localparam addr_t ADDR_FFE_ALT_PRE_INIT = 'h188;
+  localparam addr_t ADDR_FFE_ALT_POST_INIT = 'h18C;
   localparam addr_t ADDR_STEP = 'h200;
 
   // Read-write words: offset, reset value and stored bits
@@ -123,7 +127,11 @@ module bgt_regs_map_checker
       '{ADDR_SIGNAL_PAM5, 32'h0080_0000, 32'h7FFF_FFFF},
       '{ADDR_SIGNAL_TRAINING, 32'h0080_0000, 32'h7FFF_FFFF},
       '{ADDR_FAR_END_LEVEL, 32'h0019_0000, 32'h7FFF_FFFF},
-      '{ADDR_MSE_GATE, 32'h0020_4D5C, 32'h7FFF_FFFF}
+      '{ADDR_MSE_GATE, 32'h0020_4D5C, 32'h7FFF_FFFF},
+      '{ADDR_COLLAPSE_HOLD, 32'h8000_2000, 32'hFFFF_FFFF},
+      '{ADDR_COLLAPSE_STEP, 32'h0000_000C, 32'h0000_000F},
+      '{ADDR_FFE_ALT_PRE_INIT, 32'h0003_0000, 32'h000F_FFFF},
+      '{ADDR_FFE_ALT_POST_INIT, 32'h000F_0000, 32'h000F_FFFF}
   };
 
   // Reset schedule, STEP_CTRL and STEP_SHIFT of steps 0 to 15
@@ -142,7 +150,7 @@ module bgt_regs_map_checker
       32'h0040_0173,
       32'h0020_011B,
       32'h0020_001F,
-      32'h0000_201F,
+      32'h0000_A01F,
       32'h0000_241F
   };
 
@@ -165,7 +173,7 @@ module bgt_regs_map_checker
       32'h00A5_214A
   };
 
-  localparam word_t STEP_CTRL_BITS = 32'hFFFF_7F7F;
+  localparam word_t STEP_CTRL_BITS = 32'hFFFF_FF7F;
   localparam word_t STEP_SHIFT_BITS = 32'h01FF_FFFF;
   localparam word_t STICKY_BITS = 32'h0000_0F1F;
 
@@ -190,7 +198,7 @@ module bgt_regs_map_checker
           if (int'(value[4*pair+:4]) > DESKEW_MAX) value[4*pair+:4] = 4'(DESKEW_MAX);
         end
       end
-      ADDR_FFE_MAIN_INIT: begin
+      ADDR_FFE_MAIN_INIT, ADDR_FFE_ALT_PRE_INIT, ADDR_FFE_ALT_POST_INIT: begin
         signed_init = int'($signed(data[19:0]));
         if (signed_init > FFE_INIT_MAX) signed_init = FFE_INIT_MAX;
         if (signed_init < -FFE_INIT_MAX) signed_init = -FFE_INIT_MAX;
@@ -338,6 +346,10 @@ module bgt_regs_map_checker
   word_t signal_training_held;
   word_t far_end_level_held;
   word_t mse_gate_held;
+  word_t collapse_hold_held;
+  word_t collapse_step_held;
+  word_t ffe_alt_pre_init_held;
+  word_t ffe_alt_post_init_held;
   word_t step_ctrl_held[SCHED_STEPS];
   word_t step_shift_held[SCHED_STEPS];
 
@@ -371,6 +383,10 @@ module bgt_regs_map_checker
     signal_training_held = held(ADDR_SIGNAL_TRAINING);
     far_end_level_held = held(ADDR_FAR_END_LEVEL);
     mse_gate_held = held(ADDR_MSE_GATE);
+    collapse_hold_held = held(ADDR_COLLAPSE_HOLD);
+    collapse_step_held = held(ADDR_COLLAPSE_STEP);
+    ffe_alt_pre_init_held = held(ADDR_FFE_ALT_PRE_INIT);
+    ffe_alt_post_init_held = held(ADDR_FFE_ALT_POST_INIT);
     for (int step = 0; step < SCHED_STEPS; step++) begin
       step_ctrl_held[step]  = held(ADDR_STEP + addr_t'(8 * step));
       step_shift_held[step] = held(ADDR_STEP + addr_t'(8 * step + 4));
@@ -456,7 +472,9 @@ module bgt_regs_map_checker
   a_coef_init :
   assert property (edge_seen |->
                    (reg_pair_coef_init.ffe_main == ffe_main_init_held[19:0]) &&
-                   (reg_pair_coef_init.gain == gain_init_held[19:0]));
+                   (reg_pair_coef_init.gain == gain_init_held[19:0]) &&
+                   (reg_pair_coef_init.ffe_alt_pre == ffe_alt_pre_init_held[19:0]) &&
+                   (reg_pair_coef_init.ffe_alt_post == ffe_alt_post_init_held[19:0]));
 
   a_software_control :
   assert property (edge_seen |->
@@ -507,6 +525,12 @@ module bgt_regs_map_checker
                    (reg_seq_config.threshold[1].signal == signal_training_held[30:0]) &&
                    (reg_seq_config.far_end_level == far_end_level_held[30:0]) &&
                    (reg_seq_config.mse_gate == mse_gate_held[30:0]));
+
+  a_collapse_config :
+  assert property (edge_seen |->
+                   ({reg_seq_config.collapse_slow_hold, reg_seq_config.collapse_failing_hold} ==
+                    collapse_hold_held) &&
+                   (reg_seq_config.collapse_step == collapse_step_held[3:0]));
 
   a_timing_config :
   assert property (edge_seen |->

@@ -71,6 +71,10 @@ package bgt_regs_pkg;
   localparam reg_addr_t ADDR_SIGNAL_TRAINING = 12'h174;
   localparam reg_addr_t ADDR_FAR_END_LEVEL = 12'h178;
   localparam reg_addr_t ADDR_MSE_GATE = 12'h17C;
+  localparam reg_addr_t ADDR_COLLAPSE_HOLD = 12'h180;
+  localparam reg_addr_t ADDR_COLLAPSE_STEP = 12'h184;
+  localparam reg_addr_t ADDR_FFE_ALT_PRE_INIT = 12'h188;
+  localparam reg_addr_t ADDR_FFE_ALT_POST_INIT = 12'h18C;
   localparam reg_addr_t ADDR_SCHED = 12'h200;
 
   // Constant and reset words
@@ -98,6 +102,10 @@ package bgt_regs_pkg;
   localparam reg_word_t SIGNAL_TRAINING_RESET = 32'h0080_0000;
   localparam reg_word_t FAR_END_LEVEL_RESET = 32'h0019_0000;
   localparam reg_word_t MSE_GATE_RESET = 32'h0020_4D5C;
+  localparam reg_word_t COLLAPSE_HOLD_RESET = 32'h8000_2000;
+  localparam reg_word_t COLLAPSE_STEP_RESET = 32'h0000_000C;
+  localparam reg_word_t FFE_ALT_PRE_INIT_RESET = 32'h0003_0000;
+  localparam reg_word_t FFE_ALT_POST_INIT_RESET = 32'h000F_0000;
 
   // Reset schedule, STEP_CTRL and STEP_SHIFT of every step
   localparam reg_word_t [SCHED_STEPS-1:0] STEP_CTRL_RESET = '{
@@ -115,7 +123,7 @@ package bgt_regs_pkg;
       11: 32'h0040_0173,
       12: 32'h0020_011B,
       13: 32'h0020_001F,
-      14: 32'h0000_201F,
+      14: 32'h0000_A01F,
       15: 32'h0000_241F
   };
 
@@ -197,6 +205,7 @@ package bgt_regs_pkg;
   localparam int AVERAGE_RESIDUAL_LSB = 8;
   localparam int AVERAGE_STATUS_PAIRS_LSB = 16;
   localparam int AVERAGE_TIMING_PAIRS_LSB = 20;
+  localparam int COLLAPSE_STEP_LSB = 0;
 
   // Bits that a write stores, the rest read as zero
   localparam reg_word_t CTRL_BITS = 32'h0000_0013;
@@ -222,7 +231,10 @@ package bgt_regs_pkg;
   localparam reg_word_t HOLD_TIMES_BITS = 32'hFFFF_FFFF;
   localparam reg_word_t AVERAGE_BITS = 32'h00FF_0FFF;
   localparam reg_word_t THRESHOLD_BITS = 32'h7FFF_FFFF;
-  localparam reg_word_t STEP_CTRL_BITS = 32'hFFFF_7F7F;
+  localparam reg_word_t COLLAPSE_HOLD_BITS = 32'hFFFF_FFFF;
+  localparam reg_word_t COLLAPSE_STEP_BITS = 32'h0000_000F;
+  localparam reg_word_t FFE_ALT_INIT_BITS = 32'h000F_FFFF;
+  localparam reg_word_t STEP_CTRL_BITS = 32'hFFFF_FF7F;
   localparam reg_word_t STEP_SHIFT_BITS = 32'h01FF_FFFF;
 
   // ADAPT_CTRL bits that share the STEP_CTRL layout
@@ -287,6 +299,10 @@ package bgt_regs_pkg;
     SEL_SIGNAL_TRAINING,
     SEL_FAR_END_LEVEL,
     SEL_MSE_GATE,
+    SEL_COLLAPSE_HOLD,
+    SEL_COLLAPSE_STEP,
+    SEL_FFE_ALT_PRE_INIT,
+    SEL_FFE_ALT_POST_INIT,
     SEL_STEP_CTRL,
     SEL_STEP_SHIFT
   } reg_select_e;
