@@ -21,6 +21,7 @@ module bgt_seq
     output adapt_ctrl_t   [     NUM_PAIRS-1:0]                  seq_pair_adapt_ctrl,
     output logic          [   ADAPT_UNITS-1:0]                  seq_pair_reinit,
     output logic          [     NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit,
+    output logic          [     NUM_PAIRS-1:0]                  seq_pair_alt_start,
     output timing_mode_e                                        seq_tr_mode,
     output logic                                                seq_tr_reinit,
     output logic                                                seq_tr_windup_clear,
@@ -70,7 +71,12 @@ module bgt_seq
   logic [NUM_PAIRS-1:0] ovl_seq_overloaded;
   logic [NUM_PAIRS-1:0] sts_seq_failing;
   logic [NUM_PAIRS-1:0] sts_seq_negated;
+  logic [NUM_PAIRS-1:0] sts_seq_good;
+  logic [NUM_PAIRS-1:0] col_seq_fire;
+  logic col_seq_jump;
+  logic start_clear;
   logic [NUM_PAIRS-1:0] pair_restart;
+  logic [NUM_PAIRS-1:0] signal_restart;
   logic timing_holdoff;
   logic [1:0] timing_holdoff_delay;
   logic timing_coast;
@@ -126,10 +132,10 @@ module bgt_seq
   assign seq_pair_reinit = (({ADAPT_UNITS{unit_reinit}}
       & ~({ADAPT_UNITS{equalizer_kept}} & EQUALIZER_UNITS)) | windup_reinit) & ~reg_seq_config.freeze;
 
-  // Restart the equalizer of a negated pair alone
+  // Restart the equalizer of a negated or collapsed pair alone
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_own_reinit
-    assign seq_pair_own_reinit[pair] = {ADAPT_UNITS{sts_seq_negated[pair]}} & EQUALIZER_UNITS
-        & ~reg_seq_config.freeze;
+    assign seq_pair_own_reinit[pair] = {ADAPT_UNITS{sts_seq_negated[pair] || col_seq_fire[pair]}}
+        & EQUALIZER_UNITS & ~reg_seq_config.freeze;
   end
 
   assign seq_tr_reinit = cold_restart;
@@ -170,16 +176,18 @@ module bgt_seq
 
   // Step through the schedule
   bgt_seq_schedule u_schedule (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .phs_sch_phase  (phs_seq_phase),
-      .phs_sch_role   (phs_seq_role),
-      .seq_sch_restart(schedule_restart),
-      .sts_sch_far_end(sts_seq_far_end),
-      .reg_sch_start  (reg_seq_config.start),
-      .reg_sch_table  (reg_seq_sched),
-      .sch_seq_index  (sch_seq_index),
-      .sch_seq_step   (sch_seq_step)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .phs_sch_phase     (phs_seq_phase),
+      .phs_sch_role      (phs_seq_role),
+      .seq_sch_restart   (schedule_restart),
+      .seq_sch_jump      (col_seq_jump),
+      .reg_sch_jump_index(reg_seq_config.collapse_step),
+      .sts_sch_far_end   (sts_seq_far_end),
+      .reg_sch_start     (reg_seq_config.start),
+      .reg_sch_table     (reg_seq_sched),
+      .sch_seq_index     (sch_seq_index),
+      .sch_seq_step      (sch_seq_step)
   );
 
   // Select the step or the software control
@@ -275,7 +283,8 @@ module bgt_seq
   // Average the error, signal, residual and polarity of each pair
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_average
     assign average_enable[pair] = (phs_seq_phase != PHASE_IDLE) && !ovl_seq_active[pair];
-    assign pair_restart[pair]   = average_restart || sts_seq_negated[pair];
+    assign pair_restart[pair] = average_restart || sts_seq_negated[pair] || col_seq_fire[pair];
+    assign signal_restart[pair] = average_restart || col_seq_fire[pair];
 
     bgt_seq_average #(
         .SAMPLE_W   (ERR_W),
@@ -301,7 +310,7 @@ module bgt_seq
         .pair_avg_sample(pair_seq_decision[pair]),
         .reg_avg_shift  (reg_seq_config.signal_shift),
         .seq_avg_enable (average_enable[pair]),
-        .seq_avg_clear  (average_restart),
+        .seq_avg_clear  (signal_restart[pair]),
         .avg_seq_value  (seq_reg_average[pair].signal)
     );
 
@@ -343,6 +352,7 @@ module bgt_seq
       .seq_sts_far_end_step (sch_seq_step.ctrl.exit_far_end),
       .reg_sts_retrain      (reg_seq_retrain),
       .reg_sts_software     (reg_seq_config.software),
+      .col_sts_fire         (col_seq_fire),
       .avg_sts_average      (seq_reg_average),
       .ovl_sts_active       (ovl_seq_active),
       .ovl_sts_overloaded   (ovl_seq_overloaded),
@@ -358,11 +368,35 @@ module bgt_seq
       .sts_seq_far_end      (sts_seq_far_end),
       .sts_seq_expiry       (sts_seq_expiry),
       .sts_seq_drop         (seq_reg_retrain),
+      .sts_seq_good         (sts_seq_good),
       .sts_seq_failing      (sts_seq_failing),
       .sts_seq_negated      (sts_seq_negated)
   );
 
   assign seq_reg_maxwait = sts_seq_expiry;
+
+  // Restart a collapsed pair of the leader from its other start
+  // Every start bit clears at the end of each IDLE cycle and with every restart of all the averages.
+  assign start_clear = (phs_seq_phase == PHASE_IDLE) || average_restart;
+
+  bgt_seq_collapse u_collapse (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .phs_col_phase        (phs_seq_phase),
+      .phs_col_role         (phs_seq_role),
+      .seq_col_step_collapse(sch_seq_step.ctrl.collapse),
+      .seq_col_restart      (schedule_restart),
+      .seq_col_start_clear  (start_clear),
+      .reg_col_software     (reg_seq_config.software),
+      .reg_col_pairs        (reg_seq_config.status_pairs),
+      .reg_col_failing_hold (reg_seq_config.collapse_failing_hold),
+      .reg_col_slow_hold    (reg_seq_config.collapse_slow_hold),
+      .sts_col_good         (sts_seq_good),
+      .sts_col_failing      (sts_seq_failing),
+      .col_seq_fire         (col_seq_fire),
+      .col_seq_jump         (col_seq_jump),
+      .col_seq_alt_start    (seq_pair_alt_start)
+  );
 
   // Report the step, far-end flag and hold-offs
   assign seq_reg_status.step = sch_seq_index;

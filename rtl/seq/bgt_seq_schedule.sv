@@ -8,6 +8,8 @@ module bgt_seq_schedule
     input  phase_e                         phs_sch_phase,
     input  role_e                          phs_sch_role,
     input  logic                           seq_sch_restart,
+    input  logic                           seq_sch_jump,
+    input  sched_index_t                   reg_sch_jump_index,
     input  logic                           sts_sch_far_end,
     input  sched_start_t                   reg_sch_start,
     input  sched_step_t  [SCHED_STEPS-1:0] reg_sch_table,
@@ -25,6 +27,8 @@ module bgt_seq_schedule
   timer_t step_limit;
   logic step_done;
   logic step_advance;
+  logic step_jump;
+  logic step_start;
   sched_index_t index_next;
   sched_step_t step_next;
 
@@ -32,8 +36,12 @@ module bgt_seq_schedule
   assign step_limit = timer_t'(sch_seq_step.ctrl.duration) << TIMER_TICK_SHIFT;
   assign step_done = (step_timer >= step_limit)
       && (!sch_seq_step.ctrl.exit_far_end || sts_sch_far_end);
-  assign step_advance = (phs_sch_phase != PHASE_IDLE) && !seq_sch_restart
+  assign step_advance = (phs_sch_phase != PHASE_IDLE) && !seq_sch_restart && !seq_sch_jump
       && !sch_seq_step.ctrl.last && step_done;
+
+  // Jump unless the schedule restarts
+  assign step_jump = seq_sch_jump && !seq_sch_restart;
+  assign step_start = seq_sch_restart || step_jump || step_advance;
 
   // Pick the next step, the idle step on a restart in IDLE
   always_comb begin
@@ -46,6 +54,9 @@ module bgt_seq_schedule
         index_next = reg_sch_start[phs_sch_role][phs_sch_phase];
         step_next  = reg_sch_table[index_next];
       end
+    end else if (step_jump) begin
+      index_next = reg_sch_jump_index;
+      step_next  = reg_sch_table[index_next];
     end else if (step_advance) begin
       index_next = sch_seq_index + 1'b1;
       step_next  = reg_sch_table[index_next];
@@ -56,7 +67,7 @@ module bgt_seq_schedule
     if (!rst_n) begin
       sch_seq_index <= '0;
       sch_seq_step  <= '0;
-    end else if (seq_sch_restart || step_advance) begin
+    end else if (step_start) begin
       sch_seq_index <= index_next;
       sch_seq_step  <= step_next;
     end
@@ -66,7 +77,7 @@ module bgt_seq_schedule
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_timer <= '0;
-    end else if (seq_sch_restart || step_advance) begin
+    end else if (step_start) begin
       step_timer <= '0;
     end else if (step_timer != TIMER_MAX) begin
       step_timer <= step_timer + 1'b1;

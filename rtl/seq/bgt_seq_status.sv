@@ -14,6 +14,7 @@ module bgt_seq_status
     input  logic                                 seq_sts_far_end_step,
     input  logic                                 reg_sts_retrain,
     input  logic                                 reg_sts_software,
+    input  logic           [      NUM_PAIRS-1:0] col_sts_fire,
     input  pair_average_t  [      NUM_PAIRS-1:0] avg_sts_average,
     input  logic           [      NUM_PAIRS-1:0] ovl_sts_active,
     input  logic           [      NUM_PAIRS-1:0] ovl_sts_overloaded,
@@ -29,6 +30,7 @@ module bgt_seq_status
     output logic                                 sts_seq_far_end,
     output logic                                 sts_seq_expiry,
     output logic                                 sts_seq_drop,
+    output logic           [      NUM_PAIRS-1:0] sts_seq_good,
     output logic           [      NUM_PAIRS-1:0] sts_seq_failing,
     output logic           [      NUM_PAIRS-1:0] sts_seq_negated
 );
@@ -48,6 +50,8 @@ module bgt_seq_status
   logic all_good;
   logic all_far_end;
   logic run_restart;
+  logic good_restart;
+  logic [NUM_PAIRS-1:0] fail_restart;
   logic good_pause;
   logic good_fire;
   logic [NUM_PAIRS-1:0] fail_fire;
@@ -82,6 +86,7 @@ module bgt_seq_status
     end
   end
 
+  assign sts_seq_good = pair_good;
   assign sts_seq_failing = pair_failing;
 
   assign all_good = &(pair_good | ~reg_sts_pairs);
@@ -89,8 +94,11 @@ module bgt_seq_status
 
   // Run the good and failing counters
   // The good run also pauses while a counted pair is held off, because its averages are frozen
-  // then and must not qualify the status.
+  // then and must not qualify the status. A collapse restart starts the good run and the failing
+  // run of its own pair again.
   assign run_restart = seq_sts_force || seq_sts_restart || (phs_sts_phase == PHASE_IDLE);
+  assign good_restart = run_restart || (|col_sts_fire);
+  assign fail_restart = {NUM_PAIRS{run_restart}} | col_sts_fire;
   assign good_pause = seq_sts_hold || (|(ovl_sts_active & reg_sts_pairs));
 
   bgt_seq_run #(
@@ -99,7 +107,7 @@ module bgt_seq_status
       .clk              (clk),
       .rst_n            (rst_n),
       .seq_run_condition(all_good),
-      .seq_run_restart  (run_restart),
+      .seq_run_restart  (good_restart),
       .seq_run_pause    (good_pause),
       .reg_run_length   (reg_sts_ok_hold),
       .run_seq_fire     (good_fire)
@@ -111,7 +119,7 @@ module bgt_seq_status
       .clk              (clk),
       .rst_n            (rst_n),
       .seq_run_condition(pair_failing),
-      .seq_run_restart  ({NUM_PAIRS{run_restart}}),
+      .seq_run_restart  (fail_restart),
       .seq_run_pause    ({NUM_PAIRS{seq_sts_hold}}),
       .reg_run_length   (reg_sts_fail_hold),
       .run_seq_fire     (fail_fire)
@@ -120,7 +128,8 @@ module bgt_seq_status
   assign fail_held = fail_fire & reg_sts_pairs;
 
   // Find the pairs that decide the negated symbols
-  assign negated_restart = {NUM_PAIRS{run_restart || reg_sts_software}} | negated_fire;
+  assign negated_restart = {NUM_PAIRS{run_restart || reg_sts_software}} | negated_fire
+      | col_sts_fire;
 
   bgt_seq_run #(
       .RUNS(NUM_PAIRS)
