@@ -26,6 +26,7 @@ module bgt_ffe
     input  logic                            seq_ffe_reinit,
     input  logic                            seq_gain_reinit,
     input  coef_init_t                      reg_ffe_coef_init,
+    input  logic                            seq_ffe_alt_start,
     input  gain_step_t                      agc_ffe_gain_step
 );
 
@@ -166,10 +167,14 @@ module bgt_ffe
   assign reg_gain_load = reg_ffe_coef_req.load && (reg_ffe_coef_req.unit == COEF_UNIT_GAIN);
   assign reg_request_unused = ^{reg_ffe_coef_req.pair, reg_ffe_coef_req.filter};
 
-  // Reinitialize every tap to zero but the main tap
+  // Reinitialize every tap to zero but the main tap, and the side taps in the second start
   always_comb begin
     reg_tap_init = '0;
     reg_tap_init[CURSOR] = reg_ffe_coef_init.ffe_main;
+    if (seq_ffe_alt_start) begin
+      reg_tap_init[CURSOR-1] = reg_ffe_coef_init.ffe_alt_pre;
+      reg_tap_init[CURSOR+1] = reg_ffe_coef_init.ffe_alt_post;
+    end
   end
 
   // Store the taps and the gain trim

@@ -17,6 +17,7 @@ module bgt_pair
     input  adapt_ctrl_t                                          seq_pair_adapt_ctrl,
     input  logic          [  ADAPT_UNITS-1:0]                    seq_pair_reinit,
     input  logic          [  ADAPT_UNITS-1:0]                    seq_pair_own_reinit,
+    input  logic                                                 seq_pair_alt_start,
     input  gain_step_t                                           agc_pair_gain_step,
     input  pam_code_t     [ NEXT_FILTERS-1:0][TX_HIST_DEPTH-1:0] txh_nx_hist,
     output pam_code_t     [TX_HIST_DEPTH-1:0]                    txh_cancel_hist,
@@ -132,6 +133,7 @@ module bgt_pair
       .seq_ffe_reinit       (pair_reinit[ADAPT_FFE]),
       .seq_gain_reinit      (pair_reinit[ADAPT_GAIN]),
       .reg_ffe_coef_init    (reg_pair_coef_init),
+      .seq_ffe_alt_start    (seq_pair_alt_start),
       .agc_ffe_gain_step    (agc_pair_gain_step)
   );
 

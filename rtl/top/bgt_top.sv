@@ -53,6 +53,7 @@ module bgt_top
   adapt_ctrl_t [NUM_PAIRS-1:0] seq_pair_adapt_ctrl;
   logic [ADAPT_UNITS-1:0] seq_pair_reinit;
   logic [NUM_PAIRS-1:0][ADAPT_UNITS-1:0] seq_pair_own_reinit;
+  logic [NUM_PAIRS-1:0] seq_pair_alt_start;
   timing_mode_e seq_tr_mode;
   logic seq_tr_reinit;
   logic seq_tr_windup_clear;
@@ -192,6 +193,7 @@ module bgt_top
       .seq_pair_adapt_ctrl    (seq_pair_adapt_ctrl),
       .seq_pair_reinit        (seq_pair_reinit),
       .seq_pair_own_reinit    (seq_pair_own_reinit),
+      .seq_pair_alt_start     (seq_pair_alt_start),
       .seq_tr_mode            (seq_tr_mode),
       .seq_tr_reinit          (seq_tr_reinit),
       .seq_tr_windup_clear    (seq_tr_windup_clear),
@@ -280,6 +282,7 @@ module bgt_top
         .seq_pair_adapt_ctrl   (seq_pair_adapt_ctrl[pair]),
         .seq_pair_reinit       (seq_pair_reinit),
         .seq_pair_own_reinit   (seq_pair_own_reinit[pair]),
+        .seq_pair_alt_start    (seq_pair_alt_start[pair]),
         .agc_pair_gain_step    (top_pair_gain_step),
         .txh_nx_hist           (txh_nx_hist[pair]),
         .txh_cancel_hist       (txh_cancel_hist[pair]),
