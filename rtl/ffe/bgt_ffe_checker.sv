@@ -38,6 +38,7 @@ module bgt_ffe_checker
     input logic                                                             seq_ffe_reinit,
     input logic                                                             seq_gain_reinit,
     input coef_init_t                                                       reg_ffe_coef_init,
+    input logic                                                             seq_ffe_alt_start,
     input gain_step_t                                                       agc_ffe_gain_step
 );
 
@@ -92,8 +93,9 @@ module bgt_ffe_checker
   logic [LANES-1:0] clamp_held;
   longint comp_factor;
   longint comp_value;
-  longint init_main_held;
   longint init_gain_held;
+  longint tap_init[TAPS];
+  longint tap_init_held[TAPS];
 
   longint tap_used[TAPS];
   longint gain_used;
@@ -219,6 +221,18 @@ module bgt_ffe_checker
     end
   end
 
+  // Take the initial taps of the start that the reinitialization uses
+  always_comb begin
+    for (int k = 0; k < TAPS; k++) begin
+      tap_init[k] = 0;
+    end
+    tap_init[CURSOR] = longint'(reg_ffe_coef_init.ffe_main);
+    if (seq_ffe_alt_start) begin
+      tap_init[CURSOR-1] = longint'(reg_ffe_coef_init.ffe_alt_pre);
+      tap_init[CURSOR+1] = longint'(reg_ffe_coef_init.ffe_alt_post);
+    end
+  end
+
   // Update the model symbol by symbol, then apply a gain-step compensation, a reinitialization and
   // a load, each over the one before
   always_comb begin
@@ -265,7 +279,7 @@ module bgt_ffe_checker
     end
     if (seq_ffe_reinit) begin
       for (int k = 0; k < TAPS; k++) begin
-        tap_next[k] = (k == CURSOR) ? longint'(reg_ffe_coef_init.ffe_main) : 0;
+        tap_next[k] = tap_init[k];
       end
     end
     if (seq_gain_reinit) begin
@@ -290,12 +304,14 @@ module bgt_ffe_checker
       model_gain_stored <= GAIN_RESET;
       model_rdata <= '0;
       clamp_held <= '0;
-      init_main_held <= 0;
       init_gain_held <= 0;
+      for (int k = 0; k < TAPS; k++) begin
+        tap_init_held[k] <= 0;
+      end
     end else begin
-      init_main_held <= longint'(reg_ffe_coef_init.ffe_main);
       init_gain_held <= longint'(reg_ffe_coef_init.gain);
       for (int k = 0; k < TAPS; k++) begin
+        tap_init_held[k] <= tap_init[k];
         model_tap_stored[k] <= FFE_COEF_W'(tap_next[k]);
       end
       model_gain_stored <= GAIN_COEF_W'(gain_next);
@@ -473,7 +489,7 @@ module bgt_ffe_checker
     // After a reinitialization only a load leaves a tap off its initial value
     a_tap_reinit :
     assert property (disable iff (!rst_n) edge_seen && seq_ffe_reinit && !request_tap_load[k] |=>
-                     tap_value[k] == ((k == CURSOR) ? init_main_held : 0));
+                     tap_value[k] == tap_init_held[k]);
   end
 
   a_main_tap_hold :
@@ -506,6 +522,13 @@ module bgt_ffe_checker
   assert property (disable iff (!rst_n) edge_seen && seq_ffe_reinit |->
                    longint'(reg_ffe_coef_init.ffe_main) <= TAP_MAX &&
                    longint'(reg_ffe_coef_init.ffe_main) >= -TAP_MAX);
+
+  a_alt_init_range :
+  assert property (disable iff (!rst_n) edge_seen && seq_ffe_reinit && seq_ffe_alt_start |->
+                   longint'(reg_ffe_coef_init.ffe_alt_pre) <= TAP_MAX &&
+                   longint'(reg_ffe_coef_init.ffe_alt_pre) >= -TAP_MAX &&
+                   longint'(reg_ffe_coef_init.ffe_alt_post) <= TAP_MAX &&
+                   longint'(reg_ffe_coef_init.ffe_alt_post) >= -TAP_MAX);
 
   a_gain_init_range :
   assert property (disable iff (!rst_n) edge_seen && seq_gain_reinit |->
@@ -575,5 +598,6 @@ bind bgt_ffe bgt_ffe_checker #(
     .seq_ffe_reinit       (seq_ffe_reinit),
     .seq_gain_reinit      (seq_gain_reinit),
     .reg_ffe_coef_init    (reg_ffe_coef_init),
+    .seq_ffe_alt_start    (seq_ffe_alt_start),
     .agc_ffe_gain_step    (agc_ffe_gain_step)
 );

@@ -40,6 +40,7 @@ module bgt_seq_checker
     input logic [NUM_PAIRS-1:0] fail_held,
     input logic [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0] step_timer,
     input logic step_advance,
+    input logic step_jump,
     input logic [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0] minwait_timer,
     input logic [STEP_DURATION_W+TIMER_TICK_SHIFT-1:0] maxwait_timer,
     input hold_time_t good_run,
@@ -51,7 +52,8 @@ module bgt_seq_checker
     input hold_time_t [NUM_PAIRS-1:0] active_run,
     input logic [NUM_PAIRS-1:0] negated,
     input hold_time_t [NUM_PAIRS-1:0] negated_run,
-    input hold_time_t windup_run
+    input hold_time_t windup_run,
+    input logic [NUM_PAIRS-1:0] collapse
 );
 
   localparam int TIMER_W = STEP_DURATION_W + TIMER_TICK_SHIFT;
@@ -299,7 +301,7 @@ module bgt_seq_checker
       negated_expected[p] = !reg_seq_config.software && (phs_seq_phase != PHASE_IDLE) && run_fires(
           negative_expected[p], hold_expected, negated_count[p], reg_seq_config.fail_hold);
       negated_restart_expected[p] = run_restart_expected || reg_seq_config.software
-          || negated_expected[p];
+          || negated_expected[p] || collapse[p];
       if (reg_seq_config.status_pairs[p]) begin
         all_good_expected &= good_expected[p];
         all_far_end_expected &= far_end_expected[p];
@@ -325,12 +327,12 @@ module bgt_seq_checker
       end
     end else begin
       good_count <= run_next(
-          run_restart_expected, good_pause_expected, all_good_expected, good_count
+          run_restart_expected || (|collapse), good_pause_expected, all_good_expected, good_count
       );
       far_end_count <= run_next(!step_ctrl.exit_far_end, 1'b0, all_far_end_expected, far_end_count);
       for (int p = 0; p < NUM_PAIRS; p++) begin
         fail_count[p] <= run_next(
-            run_restart_expected, hold_expected, failing_expected[p], fail_count[p]
+            run_restart_expected || collapse[p], hold_expected, failing_expected[p], fail_count[p]
         );
         active_count[p] <= run_next(
             !seq_reg_status.holdoff[p], 1'b0, seq_reg_status.holdoff[p], active_count[p]
@@ -458,18 +460,21 @@ module bgt_seq_checker
       a_average_in_range :
       assert property (average_enable[p] |-> average_in_range[p][k]);
 
-      // The negated-pair rule restarts A_mse alone of the three
+      // The negated-pair rule restarts A_mse alone of the three, and a collapse restart A_mse and
+      // A_sig
       localparam bit PAIR_RESTARTS = (k == KIND_MSE);
+      localparam bit COLLAPSE_RESTARTS = (k != KIND_RESIDUAL);
 
       a_average_update :
       assert property (average_enable[p] && !average_restart_expected
-          && !(PAIR_RESTARTS && negated[p]) |=> average_held[p][k] == $past(
+          && !(PAIR_RESTARTS && negated[p]) && !(COLLAPSE_RESTARTS && collapse[p])
+          |=> average_held[p][k] == $past(
           average_expected[p][k]
       ));
 
       a_average_hold :
       assert property (!average_enable[p] && !average_restart_expected
-          && !(PAIR_RESTARTS && negated[p]) |=> $stable(
+          && !(PAIR_RESTARTS && negated[p]) && !(COLLAPSE_RESTARTS && collapse[p]) |=> $stable(
           average_held[p][k]
       ));
     end
@@ -485,13 +490,15 @@ module bgt_seq_checker
     assert property (average_enable[p] |-> polarity_in_range[p]);
 
     a_polarity_update :
-    assert property (average_enable[p] && !average_restart_expected && !negated[p] |=>
+    assert property (average_enable[p] && !average_restart_expected && !negated[p] && !collapse[p]
+        |=>
         seq_reg_average[p].polarity == $past(
         polarity_expected[p]
     ));
 
     a_polarity_hold :
-    assert property (!average_enable[p] && !average_restart_expected && !negated[p] |=> $stable(
+    assert property (!average_enable[p] && !average_restart_expected && !negated[p] && !collapse[p]
+        |=> $stable(
         seq_reg_average[p].polarity
     ));
 
@@ -499,7 +506,7 @@ module bgt_seq_checker
     a_fail_run_saturates :
     assert property (fail_run[p] == RUN_MAX |=> fail_run[p] == RUN_MAX || $past(
         status_force || schedule_restart || phs_seq_phase == PHASE_IDLE || status_hold
-        || !pair_failing[p]
+        || !pair_failing[p] || collapse[p]
     ));
 
     a_active_run_saturates :
@@ -522,12 +529,12 @@ module bgt_seq_checker
     a_negated_run_saturates :
     assert property (negated_run[p] == RUN_MAX |=> negated_run[p] == RUN_MAX || $past(
         status_force || schedule_restart || phs_seq_phase == PHASE_IDLE || status_hold
-        || reg_seq_config.software || negated[p] || !negative_expected[p]
+        || reg_seq_config.software || negated[p] || !negative_expected[p] || collapse[p]
     ));
 
     // Reinitialize the pair's unfrozen FFE, DFE and gain trim, and never its cancellers
     a_negated_reinit :
-    assert property (seq_pair_own_reinit[p] == (negated[p] ?
+    assert property (seq_pair_own_reinit[p] == ((negated[p] || collapse[p]) ?
         EQUALIZER_UNITS & ~reg_seq_config.freeze : '0));
 
     a_negated_cancellers :
@@ -591,12 +598,12 @@ module bgt_seq_checker
   a_software_no_hold :
   assert property (reg_seq_config.software |-> !status_hold);
 
-  // Change the step only at a restart or at the end of a step
+  // Change the step only at a restart, a collapse jump or the end of a step
   a_step_change :
   assert property (edge_seen && seq_reg_status.step != $past(
       seq_reg_status.step
   ) |-> $past(
-      schedule_restart || step_advance
+      schedule_restart || step_jump || step_advance
   ));
 
   // Hold the timing loop of the leader
@@ -692,7 +699,7 @@ module bgt_seq_checker
   // Never wrap the timers and runs
   a_step_timer_saturates :
   assert property (step_timer == TIMER_MAX |=> step_timer == TIMER_MAX || $past(
-      schedule_restart || step_advance
+      schedule_restart || step_jump || step_advance
   ));
 
   a_minwait_saturates :
@@ -707,7 +714,8 @@ module bgt_seq_checker
 
   // Pause the good run while a counted pair is held off, and never qualify then
   a_good_run_pause :
-  assert property (counted_holdoff && !run_restart_expected |=> good_run == $past(good_run));
+  assert property (counted_holdoff && !run_restart_expected && !(|collapse) |=>
+      good_run == $past(good_run));
 
   a_holdoff_no_rise :
   assert property (!seq_ctl_loc_rcvr_status && counted_holdoff |=> !seq_ctl_loc_rcvr_status);
@@ -715,6 +723,7 @@ module bgt_seq_checker
   a_good_run_saturates :
   assert property (good_run == RUN_MAX |=> good_run == RUN_MAX || $past(
       status_force || schedule_restart || phs_seq_phase == PHASE_IDLE || status_hold || !all_good
+      || (|collapse)
   ));
 
   a_far_end_run_saturates :
@@ -823,6 +832,7 @@ bind bgt_seq bgt_seq_checker u_seq_checker (
     .fail_held              (u_status.fail_held),
     .step_timer             (u_schedule.step_timer),
     .step_advance           (u_schedule.step_advance),
+    .step_jump              (u_schedule.step_jump),
     .minwait_timer          (u_status.minwait_timer),
     .maxwait_timer          (u_status.maxwait_timer),
     .good_run               (u_status.u_good_run.run_count),
@@ -834,5 +844,6 @@ bind bgt_seq bgt_seq_checker u_seq_checker (
     .active_run             (u_overload.u_active_run.run_count),
     .negated                (sts_seq_negated),
     .negated_run            (u_status.u_negated_run.run_count),
-    .windup_run             (u_windup_run.run_count)
+    .windup_run             (u_windup_run.run_count),
+    .collapse               (col_seq_fire)
 );

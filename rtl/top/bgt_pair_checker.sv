@@ -7,6 +7,7 @@ module bgt_pair_checker
     input logic                                         rst_n,
     input logic       [ADAPT_UNITS-1:0]                 seq_pair_reinit,
     input logic       [ADAPT_UNITS-1:0]                 seq_pair_own_reinit,
+    input logic                                         seq_pair_alt_start,
     input logic                                         echo_reinit,
     input logic                                         next_reinit,
     input logic                                         ffe_reinit,
@@ -41,6 +42,10 @@ module bgt_pair_checker
       ffe_init_stored[k] = FFE_OFFSET;
     end
     ffe_init_stored[FFE_CURSOR] = reg_pair_coef_init.ffe_main + FFE_OFFSET;
+    if (seq_pair_alt_start) begin
+      ffe_init_stored[FFE_CURSOR-1] = reg_pair_coef_init.ffe_alt_pre + FFE_OFFSET;
+      ffe_init_stored[FFE_CURSOR+1] = reg_pair_coef_init.ffe_alt_post + FFE_OFFSET;
+    end
   end
 
   assign gain_init_stored = reg_pair_coef_init.gain + GAIN_OFFSET;
@@ -57,6 +62,7 @@ module bgt_pair_checker
   assert property (unit_reinit == (seq_pair_reinit | seq_pair_own_reinit));
 
   // Start the pair's FFE, DFE and gain trim from their initial values after its own restart
+  // The FFE takes the second start where the pair's start bit is set after the restart.
   for (genvar k = 0; k < FFE_TAPS; k++) begin : g_ffe_tap
     logic tap_load;
 
@@ -91,6 +97,7 @@ bind bgt_pair bgt_pair_checker u_pair_checker (
     .rst_n              (rst_n),
     .seq_pair_reinit    (seq_pair_reinit),
     .seq_pair_own_reinit(seq_pair_own_reinit),
+    .seq_pair_alt_start (seq_pair_alt_start),
     .echo_reinit        (u_echo_canceller.seq_ec_reinit),
     .next_reinit        (u_next_canceller.seq_nx_reinit),
     .ffe_reinit         (u_ffe.seq_ffe_reinit),
