@@ -14,7 +14,9 @@ module bgt_seq_cover
     input logic                        reg_seq_retrain,
     input logic                        seq_reg_retrain,
     input logic        [NUM_PAIRS-1:0] seq_reg_overload,
-    input agc_mode_e                   seq_agc_mode
+    input agc_mode_e                   seq_agc_mode,
+    input logic        [NUM_PAIRS-1:0] collapse,
+    input logic                        schedule_restart
 );
 
   sched_index_t step_previous;
@@ -118,6 +120,10 @@ module bgt_seq_cover
   cover property (@(posedge clk) disable iff (!rst_n) reg_seq_retrain);
   retrain_counted :
   cover property (@(posedge clk) disable iff (!rst_n) seq_reg_retrain);
+  collapse_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) collapse != '0);
+  collapse_jump_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) collapse != '0 && schedule_restart);
 
   // Overload hold-off and the overloaded rule
   holdoff_start :
@@ -141,5 +147,7 @@ bind bgt_seq bgt_seq_cover u_seq_cover (
     .reg_seq_retrain        (reg_seq_retrain),
     .seq_reg_retrain        (seq_reg_retrain),
     .seq_reg_overload       (seq_reg_overload),
-    .seq_agc_mode           (seq_agc_mode)
+    .seq_agc_mode           (seq_agc_mode),
+    .collapse               (col_seq_fire),
+    .schedule_restart       (schedule_restart)
 );
