@@ -322,6 +322,7 @@ package bgt_pkg;
     sched_index_t         step;
     logic                 far_end;
     logic [NUM_PAIRS-1:0] holdoff;
+    logic [NUM_PAIRS-1:0] alt_start;
   } seq_status_t;
 
   // Largest PAM5 code

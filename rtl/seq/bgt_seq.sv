@@ -387,7 +387,9 @@ module bgt_seq
       .seq_col_step_collapse(sch_seq_step.ctrl.collapse),
       .seq_col_restart      (schedule_restart),
       .seq_col_start_clear  (start_clear),
+      .sts_col_status       (seq_ctl_loc_rcvr_status),
       .reg_col_software     (reg_seq_config.software),
+      .reg_col_ffe_frozen   (reg_seq_config.freeze[ADAPT_FFE]),
       .reg_col_pairs        (reg_seq_config.status_pairs),
       .reg_col_failing_hold (reg_seq_config.collapse_failing_hold),
       .reg_col_slow_hold    (reg_seq_config.collapse_slow_hold),
@@ -395,7 +397,8 @@ module bgt_seq
       .sts_col_failing      (sts_seq_failing),
       .col_seq_fire         (col_seq_fire),
       .col_seq_jump         (col_seq_jump),
-      .col_seq_alt_start    (seq_pair_alt_start)
+      .col_seq_alt_start    (seq_pair_alt_start),
+      .col_seq_alt_held     (seq_reg_status.alt_start)
   );
 
   // Report the step, far-end flag and hold-offs

@@ -332,7 +332,7 @@ module bgt_seq_checker
       far_end_count <= run_next(!step_ctrl.exit_far_end, 1'b0, all_far_end_expected, far_end_count);
       for (int p = 0; p < NUM_PAIRS; p++) begin
         fail_count[p] <= run_next(
-            run_restart_expected || collapse[p], hold_expected, failing_expected[p], fail_count[p]
+            run_restart_expected, hold_expected, failing_expected[p], fail_count[p]
         );
         active_count[p] <= run_next(
             !seq_reg_status.holdoff[p], 1'b0, seq_reg_status.holdoff[p], active_count[p]
@@ -506,7 +506,7 @@ module bgt_seq_checker
     a_fail_run_saturates :
     assert property (fail_run[p] == RUN_MAX |=> fail_run[p] == RUN_MAX || $past(
         status_force || schedule_restart || phs_seq_phase == PHASE_IDLE || status_hold
-        || !pair_failing[p] || collapse[p]
+        || !pair_failing[p]
     ));
 
     a_active_run_saturates :

@@ -8,6 +8,7 @@ module bgt_seq_collapse_checker
     input phase_e                                            phs_seq_phase,
     input role_e                                             phs_seq_role,
     input logic                                              top_seq_training,
+    input logic                                              status_held,
     input seq_config_t                                       reg_seq_config,
     input sched_step_t   [SCHED_STEPS-1:0]                   reg_seq_sched,
     input logic                                              reg_seq_retrain,
@@ -23,7 +24,7 @@ module bgt_seq_collapse_checker
     input logic                                              step_jump,
     input logic          [  NUM_PAIRS-1:0]                   collapse,
     input logic          [  NUM_PAIRS-1:0]                   alt_start,
-    input hold_time_t    [  NUM_PAIRS-1:0]                   failing_run,
+    input hold_time_t    [  NUM_PAIRS-1:0]                   collapse_run,
     input hold_time_t    [  NUM_PAIRS-1:0]                   slow_run,
     input hold_time_t                                        good_run,
     input hold_time_t    [  NUM_PAIRS-1:0]                   fail_run,
@@ -48,7 +49,7 @@ module bgt_seq_collapse_checker
   logic [NUM_PAIRS-1:0] acts_expected;
   logic [NUM_PAIRS-1:0] fire_expected;
   logic fire_any;
-  count_t failing_count[NUM_PAIRS];
+  count_t collapse_count[NUM_PAIRS];
   count_t slow_count[NUM_PAIRS];
   logic [NUM_PAIRS-1:0] alt_expected;
   logic [NUM_PAIRS-1:0] alt_next_expected;
@@ -61,14 +62,15 @@ module bgt_seq_collapse_checker
     edge_seen <= 1'b1;
   end
 
-  // Decide whether a run fires, with a length of 0 acting as 1
+  // Decide whether a run fires, a length of 0 turning it off
   function automatic logic run_fires(logic condition, count_t count, hold_time_t length);
-    return condition && (count + 1 >= ((length == 0) ? 1 : count_t'(length)));
+    return condition && (length != 0) && (count + 1 >= count_t'(length));
   endfunction
 
-  // Advance a run count, stopping at the top of the register
-  function automatic count_t run_next(logic restart, logic condition, count_t count);
-    if (restart || !condition) begin
+  // Advance a run count, stopping at the top of the register and staying at 0 with a length of 0
+  function automatic count_t run_next(logic restart, logic condition, count_t count,
+                                      hold_time_t length);
+    if (restart || !condition || (length == 0)) begin
       return 0;
     end
     return (count < count_t'(RUN_MAX)) ? count + 1 : count;
@@ -108,13 +110,14 @@ module bgt_seq_collapse_checker
 
   // Fire on either run of a counted pair of the leader in a COLLAPSE step of TRAINING
   assign rule_acts = (phs_seq_role == ROLE_LEADER) && (phs_seq_phase == PHASE_TRAINING)
-      && sched_step.ctrl.collapse && !reg_seq_config.software;
+      && sched_step.ctrl.collapse && !reg_seq_config.software && !status_held
+      && !reg_seq_config.freeze[ADAPT_FFE];
 
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
       acts_expected[p] = rule_acts && reg_seq_config.status_pairs[p];
       fire_expected[p] = acts_expected[p] && (
-          run_fires(failing_expected[p], failing_count[p], reg_seq_config.collapse_failing_hold)
+          run_fires(failing_expected[p], collapse_count[p], reg_seq_config.collapse_failing_hold)
           || run_fires(!good_expected[p], slow_count[p], reg_seq_config.collapse_slow_hold));
     end
   end
@@ -125,17 +128,18 @@ module bgt_seq_collapse_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        failing_count[p] <= 0;
+        collapse_count[p] <= 0;
         slow_count[p] <= 0;
       end
     end else begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        failing_count[p] <= run_next(
+        collapse_count[p] <= run_next(
             !acts_expected[p] || restart_expected || fire_any, failing_expected[p],
-            failing_count[p]
+            collapse_count[p], reg_seq_config.collapse_failing_hold
         );
         slow_count[p] <= run_next(
-            !acts_expected[p] || restart_expected || fire_any, !good_expected[p], slow_count[p]
+            !acts_expected[p] || restart_expected || fire_any, !good_expected[p], slow_count[p],
+            reg_seq_config.collapse_slow_hold
         );
       end
     end
@@ -181,21 +185,32 @@ module bgt_seq_collapse_checker
 
   // Restart every collapse run after any firing
   a_collapse_runs_restart :
-  assert property (fire_any |=> failing_run == '0 && slow_run == '0 && good_run == '0);
+  assert property (fire_any |=> collapse_run == '0 && slow_run == '0 && good_run == '0);
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
 
-    a_collapse_failing_run :
-    assert property (count_t'(failing_run[p]) == failing_count[p]);
+    a_collapse_run :
+    assert property (count_t'(collapse_run[p]) == collapse_count[p]);
 
     a_collapse_slow_run :
     assert property (count_t'(slow_run[p]) == slow_count[p]);
 
-    // Never fire outside the leader's counted pairs in a COLLAPSE step of TRAINING
+    // Fire only under every condition of the rule
     a_collapse_conditions :
     assert property (collapse[p] |-> phs_seq_role == ROLE_LEADER && phs_seq_phase == PHASE_TRAINING
-        && sched_step.ctrl.collapse && !reg_seq_config.software
-        && reg_seq_config.status_pairs[p]);
+        && sched_step.ctrl.collapse && !reg_seq_config.software && !status_held
+        && !reg_seq_config.freeze[ADAPT_FFE] && reg_seq_config.status_pairs[p]);
+
+    // Never fire or count by a run whose hold is 0
+    a_collapse_hold_off :
+    assert property (collapse[p] |-> (reg_seq_config.collapse_failing_hold != 0
+        && failing_expected[p]) || (reg_seq_config.collapse_slow_hold != 0 && !good_expected[p]));
+
+    a_collapse_run_off :
+    assert property (reg_seq_config.collapse_failing_hold == 0 |=> collapse_run[p] == '0);
+
+    a_slow_run_off :
+    assert property (reg_seq_config.collapse_slow_hold == 0 |=> slow_run[p] == '0);
 
     // Change the start bit only at a firing or a clear
     a_collapse_start_change :
@@ -216,7 +231,15 @@ module bgt_seq_collapse_checker
         && seq_reg_average[p].signal == '0 && seq_reg_average[p].polarity == '0);
 
     a_collapse_pair_runs :
-    assert property (collapse[p] |=> fail_run[p] == '0 && negated_run[p] == '0);
+    assert property (collapse[p] |=> negated_run[p] == '0);
+
+    // Keep counting the pair's status failing run through a firing
+    // A firing comes only in TRAINING with software mode clear, so the failing run restarts only
+    // with the schedule there and pauses only in a step that holds the status.
+    a_collapse_keeps_fail_run :
+    assert property (collapse[p] && !restart_expected && !sched_step.ctrl.status_hold |=>
+        fail_run[p] == ($past(failing_expected[p]) ? (($past(fail_run[p]) == RUN_MAX) ? RUN_MAX
+        : $past(fail_run[p]) + 1'b1) : '0));
   end
 
 endmodule
@@ -227,6 +250,7 @@ bind bgt_seq bgt_seq_collapse_checker u_collapse_checker (
     .phs_seq_phase      (phs_seq_phase),
     .phs_seq_role       (phs_seq_role),
     .top_seq_training   (top_seq_training),
+    .status_held        (seq_ctl_loc_rcvr_status),
     .reg_seq_config     (reg_seq_config),
     .reg_seq_sched      (reg_seq_sched),
     .reg_seq_retrain    (reg_seq_retrain),
@@ -242,7 +266,7 @@ bind bgt_seq bgt_seq_collapse_checker u_collapse_checker (
     .step_jump          (u_schedule.step_jump),
     .collapse           (col_seq_fire),
     .alt_start          (u_collapse.alt_start),
-    .failing_run        (u_collapse.u_failing_run.run_count),
+    .collapse_run       (u_collapse.u_collapse_run.run_count),
     .slow_run           (u_collapse.u_slow_run.run_count),
     .good_run           (u_status.u_good_run.run_count),
     .fail_run           (u_status.u_fail_run.run_count),

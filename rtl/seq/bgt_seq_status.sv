@@ -51,7 +51,6 @@ module bgt_seq_status
   logic all_far_end;
   logic run_restart;
   logic good_restart;
-  logic [NUM_PAIRS-1:0] fail_restart;
   logic good_pause;
   logic good_fire;
   logic [NUM_PAIRS-1:0] fail_fire;
@@ -94,11 +93,10 @@ module bgt_seq_status
 
   // Run the good and failing counters
   // The good run also pauses while a counted pair is held off, because its averages are frozen
-  // then and must not qualify the status. A collapse restart starts the good run and the failing
-  // run of its own pair again.
+  // then and must not qualify the status. A collapse restart starts the good run again but keeps
+  // the failing runs.
   assign run_restart = seq_sts_force || seq_sts_restart || (phs_sts_phase == PHASE_IDLE);
   assign good_restart = run_restart || (|col_sts_fire);
-  assign fail_restart = {NUM_PAIRS{run_restart}} | col_sts_fire;
   assign good_pause = seq_sts_hold || (|(ovl_sts_active & reg_sts_pairs));
 
   bgt_seq_run #(
@@ -119,7 +117,7 @@ module bgt_seq_status
       .clk              (clk),
       .rst_n            (rst_n),
       .seq_run_condition(pair_failing),
-      .seq_run_restart  (fail_restart),
+      .seq_run_restart  ({NUM_PAIRS{run_restart}}),
       .seq_run_pause    ({NUM_PAIRS{seq_sts_hold}}),
       .reg_run_length   (reg_sts_fail_hold),
       .run_seq_fire     (fail_fire)
