@@ -64,6 +64,7 @@
 #define BGT_COLLAPSE_STEP_OFFSET     0x184u
 #define BGT_FFE_ALT_PRE_INIT_OFFSET  0x188u
 #define BGT_FFE_ALT_POST_INIT_OFFSET 0x18Cu
+#define BGT_COLLAPSE_START_OFFSET    0x190u
 #define BGT_STEP_CTRL_OFFSET(s)      (0x200u + 8u * (unsigned)(s))
 #define BGT_STEP_SHIFT_OFFSET(s)     (0x204u + 8u * (unsigned)(s))
 
@@ -71,7 +72,7 @@
 #define BGT_SCHED_STEPS 16u
 
 /* Reset values */
-#define BGT_ID_VALUE                0x42475402u
+#define BGT_ID_VALUE                0x42475403u
 #define BGT_CTRL_RESET              0x00000000u
 #define BGT_STATUS_RESET            0x20000000u
 #define BGT_AFE_RESET               0x00002000u
@@ -119,6 +120,7 @@
 #define BGT_COLLAPSE_STEP_RESET     0x0000000Cu
 #define BGT_FFE_ALT_PRE_INIT_RESET  0x00030000u
 #define BGT_FFE_ALT_POST_INIT_RESET 0x000F0000u
+#define BGT_COLLAPSE_START_RESET    0x00000000u
 
 /* Reset schedule, STEP_CTRL and STEP_SHIFT of each step */
 #define BGT_STEP_CTRL_RESET_0  0x00100020u
@@ -422,6 +424,10 @@
 #define BGT_COLLAPSE_HOLD_SLOW_MASK     0xFFFF0000u
 #define BGT_COLLAPSE_STEP_STEP_SHIFT    0u
 #define BGT_COLLAPSE_STEP_STEP_MASK     0x0000000Fu
+
+/* COLLAPSE_START, read only, one ALT bit per pair */
+#define BGT_COLLAPSE_START_ALT_SHIFT 0u
+#define BGT_COLLAPSE_START_ALT_MASK  0x0000000Fu
 
 /* AVERAGE */
 #define BGT_AVERAGE_MSE_SHIFT_SHIFT      0u

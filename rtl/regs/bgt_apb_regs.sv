@@ -98,7 +98,7 @@ module bgt_apb_regs
   always_comb begin
     case (reg_select)
       SEL_ID, SEL_STATUS, SEL_COEF_RDATA, SEL_MSE, SEL_SIGNAL, SEL_RESIDUAL, SEL_POLARITY,
-          SEL_TIMING_PHASE, SEL_TIMING_FREQ:
+          SEL_TIMING_PHASE, SEL_TIMING_FREQ, SEL_COLLAPSE_START:
       addr_read_only = 1'b1;
       default: addr_read_only = 1'b0;
     endcase
@@ -208,7 +208,7 @@ module bgt_apb_regs
       .coef_pair_req       (reg_pair_coef_req)
   );
 
-  // Read the identifier, status, averages, timing loop and coefficient words
+  // Read the identifier, status, averages, timing loop, start bits and coefficient words
   always_comb begin
     local_rdata = '0;
     case (reg_select)
@@ -229,6 +229,7 @@ module bgt_apb_regs
       SEL_POLARITY:     local_rdata = APB_DATA_W'(seq_reg_average[average_pair].polarity);
       SEL_TIMING_PHASE: local_rdata[TIMING_PHASE_W-1:0] = tr_reg_phase;
       SEL_TIMING_FREQ:  local_rdata = tr_reg_freq;
+      SEL_COLLAPSE_START: local_rdata[NUM_PAIRS-1:0] = seq_reg_status.alt_start;
       SEL_COEF_ADDR: begin
         local_rdata[COEF_TAP_LSB+:COEF_TAP_W]       = coef_tap;
         local_rdata[COEF_FILTER_LSB+:COEF_FILTER_W] = coef_filter;

@@ -90,7 +90,8 @@ module bgt_regs_checker
   localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD_FIRST = APB_ADDR_W'('h160);
   localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD_LAST = APB_ADDR_W'('h17C);
   localparam logic [APB_ADDR_W-1:0] ADDR_COLLAPSE_FIRST = APB_ADDR_W'('h180);
-  localparam logic [APB_ADDR_W-1:0] ADDR_COLLAPSE_LAST = APB_ADDR_W'('h18C);
+  localparam logic [APB_ADDR_W-1:0] ADDR_COLLAPSE_LAST = APB_ADDR_W'('h190);
+  localparam logic [APB_ADDR_W-1:0] ADDR_COLLAPSE_START = APB_ADDR_W'('h190);
   localparam logic [APB_ADDR_W-1:0] ADDR_SCHED_FIRST = APB_ADDR_W'('h200);
   localparam logic [APB_ADDR_W-1:0] ADDR_SCHED_LAST = APB_ADDR_W'('h27C);
 
@@ -262,7 +263,7 @@ module bgt_regs_checker
 
   assign addr_read_only = (word_addr == ADDR_ID) || (word_addr == ADDR_STATUS) ||
       (word_addr == ADDR_COEF_RDATA) || in_averages || (word_addr == ADDR_TIMING_PHASE) ||
-      (word_addr == ADDR_TIMING_FREQ);
+      (word_addr == ADDR_TIMING_FREQ) || (word_addr == ADDR_COLLAPSE_START);
 
   // Apply the transfer rules
   assign addr_names_coefficient = names_coefficient(unit_held, int'(filter_held), int'(tap_held));

@@ -82,6 +82,7 @@ module bgt_regs_decode
       ADDR_COLLAPSE_STEP: dec_regs_decode.select = SEL_COLLAPSE_STEP;
       ADDR_FFE_ALT_PRE_INIT: dec_regs_decode.select = SEL_FFE_ALT_PRE_INIT;
       ADDR_FFE_ALT_POST_INIT: dec_regs_decode.select = SEL_FFE_ALT_POST_INIT;
+      ADDR_COLLAPSE_START: dec_regs_decode.select = SEL_COLLAPSE_START;
       default: begin
         dec_regs_decode.select = SEL_NONE;
 

@@ -95,6 +95,7 @@ module bgt_regs_map_checker
   localparam addr_t ADDR_COLLAPSE_STEP = 'h184;
   localparam addr_t ADDR_FFE_ALT_PRE_INIT = 'h188;
   localparam addr_t ADDR_FFE_ALT_POST_INIT = 'h18C;
+  localparam addr_t ADDR_COLLAPSE_START = 'h190;
   localparam addr_t ADDR_STEP = 'h200;
 
   // Read-write words: offset, reset value and stored bits
@@ -404,7 +405,7 @@ module bgt_regs_map_checker
 
   // Read the identifier and the status words as the units hold them
   a_id_read :
-  assert property (edge_seen && read_done && (word_addr == ADDR_ID) |-> prdata == 32'h4247_5402);
+  assert property (edge_seen && read_done && (word_addr == ADDR_ID) |-> prdata == 32'h4247_5403);
 
   a_status_read :
   assert property (edge_seen && read_done && (word_addr == ADDR_STATUS) |->
@@ -430,6 +431,10 @@ module bgt_regs_map_checker
   a_frequency_read :
   assert property (edge_seen && read_done && (word_addr == ADDR_TIMING_FREQ) |->
                    prdata == word_t'(tr_reg_freq));
+
+  a_collapse_start_read :
+  assert property (edge_seen && read_done && (word_addr == ADDR_COLLAPSE_START) |->
+                   prdata == {28'b0, seq_reg_status.alt_start});
 
   // Read RETRAIN as zero
   a_retrain_reads_zero :

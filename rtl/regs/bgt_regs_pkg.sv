@@ -75,10 +75,11 @@ package bgt_regs_pkg;
   localparam reg_addr_t ADDR_COLLAPSE_STEP = 12'h184;
   localparam reg_addr_t ADDR_FFE_ALT_PRE_INIT = 12'h188;
   localparam reg_addr_t ADDR_FFE_ALT_POST_INIT = 12'h18C;
+  localparam reg_addr_t ADDR_COLLAPSE_START = 12'h190;
   localparam reg_addr_t ADDR_SCHED = 12'h200;
 
   // Constant and reset words
-  localparam reg_word_t ID_VALUE = 32'h4247_5402;
+  localparam reg_word_t ID_VALUE = 32'h4247_5403;
   localparam reg_word_t AFE_RESET = 32'h0000_2000;
   localparam reg_word_t SHAPER_RESET = 32'h0000_2060;
   localparam reg_word_t FFE_MAIN_INIT_RESET = 32'h0004_0000;
@@ -303,6 +304,7 @@ package bgt_regs_pkg;
     SEL_COLLAPSE_STEP,
     SEL_FFE_ALT_PRE_INIT,
     SEL_FFE_ALT_POST_INIT,
+    SEL_COLLAPSE_START,
     SEL_STEP_CTRL,
     SEL_STEP_SHIFT
   } reg_select_e;
