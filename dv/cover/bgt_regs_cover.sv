@@ -16,7 +16,8 @@ module bgt_regs_cover
     input coef_cmd_e                    write_cmd,
     input logic                         addr_read_only,
     input logic                         coef_addr_valid,
-    input logic                         apb_stall
+    input logic                         apb_stall,
+    input seq_status_t                  seq_reg_status
 );
 
   logic complete;
@@ -41,6 +42,11 @@ module bgt_regs_cover
     complete && pslverr && pwrite && reg_select == SEL_COEF_CMD && pstrb == '1 &&
     !coef_addr_valid && (write_cmd == COEF_CMD_READ || write_cmd == COEF_CMD_LOAD));
 
+  // Second FFE start seen by software
+  collapse_start_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    complete && !pwrite && reg_select == SEL_COLLAPSE_START && seq_reg_status.alt_start != '0);
+
   // Wait states while BUSY
   wait_coef_rdata :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && apb_stall && !pwrite);
@@ -62,5 +68,6 @@ bind bgt_apb_regs bgt_regs_cover u_regs_cover (
     .write_cmd      (write_cmd),
     .addr_read_only (addr_read_only),
     .coef_addr_valid(coef_addr_valid),
-    .apb_stall      (apb_stall)
+    .apb_stall      (apb_stall),
+    .seq_reg_status (seq_reg_status)
 );

@@ -16,11 +16,15 @@ module bgt_seq_cover
     input logic        [NUM_PAIRS-1:0] seq_reg_overload,
     input agc_mode_e                   seq_agc_mode,
     input logic        [NUM_PAIRS-1:0] collapse,
+    input logic        [NUM_PAIRS-1:0] pair_failing,
+    input logic                        step_collapse,
+    input logic                        ffe_frozen,
     input logic                        schedule_restart
 );
 
   sched_index_t step_previous;
   logic step_started;
+  logic collapse_step_running;
 
   initial bgt_cover_pkg::bgt_cover_write_at_exit();
 
@@ -34,6 +38,9 @@ module bgt_seq_cover
   end
 
   assign step_started = (seq_reg_status.step != step_previous);
+
+  assign collapse_step_running = (phs_seq_role == ROLE_LEADER)
+      && (phs_seq_phase == PHASE_TRAINING) && step_collapse;
 
   // Phase changes of each role
   // Transition bins take only literals in Verilator 5.052, so the phases are written as codes
@@ -124,6 +131,16 @@ module bgt_seq_cover
   cover property (@(posedge clk) disable iff (!rst_n) collapse != '0);
   collapse_jump_lost :
   cover property (@(posedge clk) disable iff (!rst_n) collapse != '0 && schedule_restart);
+  collapse_by_slow :
+  cover property (@(posedge clk) disable iff (!rst_n) (collapse & ~pair_failing) != '0);
+  collapse_back_to_first :
+  cover property (@(posedge clk) disable iff (!rst_n) (collapse & seq_reg_status.alt_start) != '0);
+  collapse_blocked_ok :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    collapse_step_running && seq_ctl_loc_rcvr_status && pair_failing != '0);
+  collapse_blocked_frozen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    collapse_step_running && !seq_ctl_loc_rcvr_status && ffe_frozen && pair_failing != '0);
 
   // Overload hold-off and the overloaded rule
   holdoff_start :
@@ -149,5 +166,8 @@ bind bgt_seq bgt_seq_cover u_seq_cover (
     .seq_reg_overload       (seq_reg_overload),
     .seq_agc_mode           (seq_agc_mode),
     .collapse               (col_seq_fire),
+    .pair_failing           (sts_seq_failing),
+    .step_collapse          (sch_seq_step.ctrl.collapse),
+    .ffe_frozen             (reg_seq_config.freeze[ADAPT_FFE]),
     .schedule_restart       (schedule_restart)
 );
