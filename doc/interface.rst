@@ -668,7 +668,7 @@ A transfer completes with PSLVERR high, and changes nothing, when:
 
 * the address is not in the map,
 * it writes a read-only register (ID, STATUS, COEF_RDATA, MSE, SIGNAL,
-  RESIDUAL, POLARITY, TIMING_PHASE, TIMING_FREQ),
+  RESIDUAL, POLARITY, TIMING_PHASE, TIMING_FREQ, COLLAPSE_START),
 * it writes with any ``pstrb`` bit low,
 * it writes READ or LOAD to COEF_CMD while COEF_ADDR names no coefficient.
 
