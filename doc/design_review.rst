@@ -627,3 +627,82 @@ known failure here, and it covers no case.
        and ``y`` alone leaves the residual about 45 dB down.
      - ``echo_cancel_weak``, ``echo_cancel_strong``, ``adapt_residual_weak``
        and the sweep of the test plan (Weak echoes).
+   * - 58
+     - A leader whose fixed phase puts two nearly equal samples at the pulse
+       peak of a pair keeps that pair near 6 dB: at 0 m after a follower
+       start, pair 1 at +0.51 UI stays near 6.4 dB and no OK comes within
+       300,000 symbols (``closed_eye_restart_0m_leader``). The decisions
+       follow the larger sample, the DFE takes the wrong symbol and the FFE
+       forms a difference filter, and no rule starts the pair again.
+     - high
+     - The collapse restart. In the leader's step 14, a counted pair that
+       stays failing for FAILING cycles or short of good for SLOW cycles,
+       while the status is NOT_OK, has its FFE, DFE and gain trim started
+       again from its other FFE start (taps ``P-1`` and ``P+1`` at 0.75 and
+       -0.25), and the schedule goes back to step 12. Blind errors for the
+       acquisition (Sato, constant modulus, stop-and-go, a reliability gate)
+       were studied first and freed none of the reported pairs.
+     - ``closed_eye_restart_0m_leader`` and ``collapse_restart``. The
+       start-up study (test plan, Collapse restart of the leader).
+   * - 59
+     - The first text of the collapse restart let it fire on a port whose
+       status was already OK. A pair that settled near 17.5 dB was restarted
+       after SLOW cycles, its ``A_mse`` at the maximum then drops the status
+       FAIL_HOLD cycles later, and if PHY control had entered DATA in
+       between, the port counted a retrain and went back through IDLE.
+     - high
+     - The rule acts only while the status held in the cycle is NOT_OK.
+     - ``collapse_restart``.
+   * - 60
+     - The first text restarted the firing pair's status failing run. With a
+       FAILING hold below FAIL_HOLD and the status OK, a pair that stays
+       failing is restarted again and again and never drops the status.
+     - medium
+     - The firing keeps the pair's failing run, as the negated-pair rule
+       does, and the rule needs the status NOT_OK (case 59).
+     - ``collapse_restart``.
+   * - 61
+     - A hold of 0 fired the rule in the first cycle of its condition by the
+       run-counter rule, while the cycle model took 0 as off, and no value
+       turned one condition off alone.
+     - medium
+     - A hold of 0 turns its own condition off.
+     - ``collapse_restart``.
+   * - 62
+     - The CANCEL_SHIFT layout changed from two-bit fields at ``4p`` to
+       three-bit fields at ``8p``, and new registers were added, while ID
+       still read 0x4247_5402. Software that wrote the old layout, such as
+       0x0000_FFFF for every shift 3, gets shifts of -1 and 0 without notice.
+     - medium
+     - ID reads 0x4247_5403, and the CANCEL_SHIFT row names the old layout.
+     - ``reg_map`` and ``reg_header``.
+   * - 63
+     - The step shifts are common to the four pairs, so lowering them by
+       ``-S`` is not defined when the pairs' shifts differ, and with shifts
+       of 3 and -4 on one port the pair at 3 would adapt 128 times faster
+       than intended.
+     - low
+     - Lower by the largest ``-S`` of the unit's pairs and keep their shifts
+       within one of each other.
+     - ``adapt_residual_weak``, whose pairs take -3 and -4.
+   * - 64
+     - The rounding noise of an estimate below shift 0 was given as
+       ``2**-22 / 12``, but ``rnd`` rounds ties up, which leaves up to 1.5
+       times that and a mean of up to ``2**-13`` level.
+     - low
+     - The text gives the bound and the mean. Both are far below the 0.3
+       level rms budget of the residual target.
+     - The weak-echo sweep of the test plan.
+   * - 65
+     - With the FFE frozen the collapse restart still toggled ``ALT``,
+       restarted the averages and sent the schedule back to step 12 every
+       FAILING plus 24,576 cycles, and ``ALT`` no longer matched the taps.
+     - low
+     - The rule does not act for a pair whose FFE is frozen.
+     - ``collapse_restart``.
+   * - 66
+     - COLLAPSE_STEP can name any step, and a step with GATE holds the pair
+       that fired for good, because its ``A_mse`` starts at the maximum.
+     - low
+     - The specification states which steps COLLAPSE_STEP must name.
+     - Not covered by a test; it is a rule for the register's user.
