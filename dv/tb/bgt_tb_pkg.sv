@@ -104,7 +104,7 @@ package bgt_tb_pkg;
       32'h0040_0173,
       32'h0020_011B,
       32'h0020_001F,
-      32'h0000_201F,
+      32'h0000_A01F,
       32'h0000_241F
   };
   localparam int unsigned TIMERS_RESET = 32'h0400_0004;
