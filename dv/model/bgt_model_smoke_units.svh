@@ -1214,7 +1214,7 @@ task automatic gate_register_cases();
   model.write_register(0, ADDR_STEP_CTRL + 8 * 6, 'hFFFF_FFFF);
   expect_value("MSE_GATE after a write of ones", 'h7FFF_FFFF, int'(read_at(
                model, phases, events, 1, ADDR_MSE_GATE)));
-  expect_value("STEP_CTRL[6] after a write of ones", 'hFFFF_7F7F, int'(read_at(
+  expect_value("STEP_CTRL[6] after a write of ones", 'hFFFF_FF7F, int'(read_at(
                model, phases, events, 1, ADDR_STEP_CTRL + 8 * 6)));
   model.write_register(1, ADDR_MSE_GATE, 'h8000_0001);
   expect_value("MSE_GATE after a write of 0x8000_0001", 1, int'(read_at(

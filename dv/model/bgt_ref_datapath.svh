@@ -413,7 +413,8 @@ class bgt_ref_datapath;
   endfunction
 
   // Reinitialize the unit_mask of one pair
-  function void reinit_pair(int pair, int unit_mask, int ffe_main, int gain);
+  function void reinit_pair(int pair, int unit_mask, int ffe_main, int gain, int ffe_pre = 0,
+                            int ffe_post = 0);
     if (has_unit(unit_mask, ADAPT_ECHO)) begin
       for (int tap = 0; tap < EC_TAPS; tap++) echo_coef[pair][tap] = 0;
     end
@@ -424,7 +425,9 @@ class bgt_ref_datapath;
     end
     if (has_unit(unit_mask, ADAPT_FFE)) begin
       for (int tap = 0; tap < FFE_TAPS; tap++) ffe_coef[pair][tap] = 0;
+      ffe_coef[pair][FFE_CURSOR - 1] = ffe_pre;
       ffe_coef[pair][FFE_CURSOR] = ffe_main;
+      ffe_coef[pair][FFE_CURSOR + 1] = ffe_post;
     end
     if (has_unit(unit_mask, ADAPT_DFE)) begin
       for (int tap = 0; tap < DFE_TAPS; tap++) dfe_coef[pair][tap] = 0;

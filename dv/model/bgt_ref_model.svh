@@ -389,6 +389,8 @@ class bgt_ref_model extends bgt_ref_datapath;
     int freeze = regs.freeze_units();
     int ffe_main = regs.signed_field(ADDR_FFE_MAIN_INIT, 0, FFE_COEF_W);
     int gain = int'(regs.field(ADDR_GAIN_INIT, 0, GAIN_COEF_W));
+    int ffe_pre = regs.signed_field(ADDR_FFE_ALT_PRE_INIT, 0, FFE_COEF_W);
+    int ffe_post = regs.signed_field(ADDR_FFE_ALT_POST_INIT, 0, FFE_COEF_W);
     bit compensate = agc.compensate && !has_unit(freeze, ADAPT_GAIN);
 
     adapt_step_word = seq.adapt_shifts;
@@ -400,7 +402,14 @@ class bgt_ref_model extends bgt_ref_datapath;
       adapt_pair(pair, n, seq.adapt_units[pair], seq.adapt_residual,
                  compensate && compensation_clamped);
       if (compensate) gain_coef[pair] = compensated;
-      reinit_pair(pair, seq.reinit_units | seq.negated_units[pair], ffe_main, gain);
+
+      // Take the second start where the pair's start bit is set after this cycle
+      if (seq.alt[pair]) begin
+        reinit_pair(pair, seq.reinit_units | seq.pair_units[pair], ffe_main, gain, ffe_pre,
+                    ffe_post);
+      end else begin
+        reinit_pair(pair, seq.reinit_units | seq.pair_units[pair], ffe_main, gain);
+      end
     end
     apply_loads(cycle + 1);
   endfunction

@@ -57,6 +57,10 @@ localparam int ADDR_SIGNAL_PAM5 = 'h170;
 localparam int ADDR_SIGNAL_TRAINING = 'h174;
 localparam int ADDR_FAR_END_LEVEL = 'h178;
 localparam int ADDR_MSE_GATE = 'h17C;
+localparam int ADDR_COLLAPSE_HOLD = 'h180;
+localparam int ADDR_COLLAPSE_STEP = 'h184;
+localparam int ADDR_FFE_ALT_PRE_INIT = 'h188;
+localparam int ADDR_FFE_ALT_POST_INIT = 'h18C;
 localparam int ADDR_STEP_CTRL = 'h200;
 localparam int ADDR_STEP_SHIFT = 'h204;
 localparam int ADDR_SCHED_LAST = ADDR_STEP_SHIFT + 8 * (SCHED_STEPS - 1);
@@ -90,7 +94,7 @@ localparam int unsigned STEP_CTRL_RESET[SCHED_STEPS] = '{
     'h0040_0173,
     'h0020_011B,
     'h0020_001F,
-    'h0000_201F,
+    'h0000_A01F,
     'h0000_241F
 };
 
@@ -145,7 +149,7 @@ endfunction
 // Registers whose value software writes and reads back
 function automatic int unsigned register_mask(int offset);
   if (offset >= ADDR_STEP_CTRL && offset <= ADDR_SCHED_LAST) begin
-    return offset[2] ? 'h01FF_FFFF : 'hFFFF_7F7F;
+    return offset[2] ? 'h01FF_FFFF : 'hFFFF_FF7F;
   end
   case (offset)
     ADDR_CTRL:              return 'h0000_0013;
@@ -179,6 +183,10 @@ function automatic int unsigned register_mask(int offset);
     ADDR_SIGNAL_TRAINING:   return 'h7FFF_FFFF;
     ADDR_FAR_END_LEVEL:     return 'h7FFF_FFFF;
     ADDR_MSE_GATE:          return 'h7FFF_FFFF;
+    ADDR_COLLAPSE_HOLD:     return 'hFFFF_FFFF;
+    ADDR_COLLAPSE_STEP:     return 'h0000_000F;
+    ADDR_FFE_ALT_PRE_INIT:  return 'h000F_FFFF;
+    ADDR_FFE_ALT_POST_INIT: return 'h000F_FFFF;
     default:                return 0;
   endcase
 endfunction
@@ -211,6 +219,10 @@ function automatic int unsigned register_reset(int offset);
     ADDR_SIGNAL_TRAINING:   return 'h0080_0000;
     ADDR_FAR_END_LEVEL:     return 'h0019_0000;
     ADDR_MSE_GATE:          return 'h0020_4D5C;
+    ADDR_COLLAPSE_HOLD:     return 'h8000_2000;
+    ADDR_COLLAPSE_STEP:     return 'h0000_000C;
+    ADDR_FFE_ALT_PRE_INIT:  return 'h0003_0000;
+    ADDR_FFE_ALT_POST_INIT: return 'h000F_0000;
     default:                return 0;
   endcase
 endfunction
@@ -253,9 +265,9 @@ function automatic int unsigned register_store(int offset, int unsigned data);
         end
       end
     end
-    ADDR_FFE_MAIN_INIT: begin
-      longint main = longint'(signed'(value[FFE_COEF_W-1:0]));
-      value = unsigned'(coef_clamp(COEF_UNIT_FFE, main)) & 'h000F_FFFF;
+    ADDR_FFE_MAIN_INIT, ADDR_FFE_ALT_PRE_INIT, ADDR_FFE_ALT_POST_INIT: begin
+      longint tap = longint'(signed'(value[FFE_COEF_W-1:0]));
+      value = unsigned'(coef_clamp(COEF_UNIT_FFE, tap)) & 'h000F_FFFF;
     end
     ADDR_GAIN_INIT: value = unsigned'(coef_clamp(COEF_UNIT_GAIN, longint'(value)));
     default: ;

@@ -31,6 +31,11 @@ class bgt_ref_seq;
   int          far_run;
   int          windup_run;
 
+  // Collapse restart: start bit and the failing and slow runs of each pair
+  bit          alt             [NUM_PAIRS];
+  int          collapse_fail_run[NUM_PAIRS];
+  int          collapse_slow_run[NUM_PAIRS];
+
   // Overload hold-off
   bit          rail            [NUM_PAIRS] [RAIL_RING];
   bit          holdoff_previous[NUM_PAIRS];
@@ -55,15 +60,17 @@ class bgt_ref_seq;
 
   // Restarts at the end of the current cycle
   int          reinit_units;
-  int          negated_units   [NUM_PAIRS];
+  int          pair_units      [NUM_PAIRS];
   bit          loop_reinit;
   bit          windup_clear;
+  bit          collapse_jump;
 
   // Events of the current cycle
   bit          maxwait_event;
   bit          retrain_event;
   bit          overload_event  [NUM_PAIRS];
   bit          negated_event   [NUM_PAIRS];
+  bit          collapse_event  [NUM_PAIRS];
 
   function new();
     reset();
@@ -88,6 +95,7 @@ class bgt_ref_seq;
     reinit_units = 0;
     loop_reinit = 0;
     windup_clear = 0;
+    collapse_jump = 0;
     maxwait_event = 0;
     retrain_event = 0;
     coast_pending = 0;
@@ -95,8 +103,12 @@ class bgt_ref_seq;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       fail_run[pair] = 0;
       negated_run[pair] = 0;
-      negated_units[pair] = 0;
+      pair_units[pair] = 0;
       negated_event[pair] = 0;
+      alt[pair] = 0;
+      collapse_fail_run[pair] = 0;
+      collapse_slow_run[pair] = 0;
+      collapse_event[pair] = 0;
       foreach (rail[pair][index]) rail[pair][index] = 0;
       holdoff_previous[pair] = 0;
       holdoff_run[pair] = 0;
@@ -163,6 +175,10 @@ class bgt_ref_seq;
     longint far_level = longint'(regs.word(ADDR_FAR_END_LEVEL));
     longint freq_limit = longint'(regs.field(ADDR_TIMING_LIMIT, 0, FREQ_LIMIT_W));
     bit windup_armed = role == int'(ROLE_FOLLOWER) && phase_now == int'(PHASE_SILENT) && !software;
+    bit collapse_armed = role == int'(ROLE_LEADER) && phase_now == int'(PHASE_TRAINING) &&
+        step_ctrl[15] && !software;
+    int collapse_failing_hold = regs.field(ADDR_COLLAPSE_HOLD, 0, 16);
+    int collapse_slow_hold = regs.field(ADDR_COLLAPSE_HOLD, 16, 16);
     bit wound = (freq < 0 ? -freq : freq) > WINDUP_MARGIN * freq_limit;
     longint mse_ok = longint'(regs.word(training ? ADDR_MSE_OK_TRAINING : ADDR_MSE_OK_PAM5));
     longint mse_fail = longint'(regs.word(training ? ADDR_MSE_FAIL_TRAINING : ADDR_MSE_FAIL_PAM5));
@@ -176,6 +192,9 @@ class bgt_ref_seq;
     bit good_paused = 0;
     bit far_all = 1;
     bit failing[NUM_PAIRS];
+    bit good[NUM_PAIRS];
+    bit collapse_acts[NUM_PAIRS];
+    bit collapse_any = 0;
     bit ok_fires;
     bit fail_fires = 0;
     bit expiry = 0;
@@ -253,10 +272,10 @@ class bgt_ref_seq;
 
     // Conditions of the run rules in this cycle
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      bit good = average_signal[pair] >= signal_min && average_mse[pair] < mse_ok &&
+      good[pair] = average_signal[pair] >= signal_min && average_mse[pair] < mse_ok &&
           average_polarity[pair] > 0;
       if (status_pairs[pair]) begin
-        if (!good) good_all = 0;
+        if (!good[pair]) good_all = 0;
         if (holdoff[pair]) good_paused = 1;
         if (average_residual[pair] < far_level) far_all = 0;
         if (fires(fail_run[pair], failing[pair], fail_hold)) fail_fires = 1;
@@ -273,7 +292,17 @@ class bgt_ref_seq;
       bit negative = average_polarity[pair] < 0;
       negated_event[pair] = !idle && !software && !status_hold &&
           fires(negated_run[pair], negative, fail_hold);
-      negated_units[pair] = negated_event[pair] ? EQUALIZER_UNITS & ~freeze : 0;
+    end
+
+    // Collapse restart of the leader's counted pairs in a step with COLLAPSE
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      collapse_acts[pair] = collapse_armed && status_pairs[pair];
+      collapse_event[pair] = collapse_acts[pair] &&
+          (fires(collapse_fail_run[pair], failing[pair], collapse_failing_hold) ||
+           fires(collapse_slow_run[pair], !good[pair], collapse_slow_hold));
+      if (collapse_event[pair]) collapse_any = 1;
+      pair_units[pair] = negated_event[pair] || collapse_event[pair] ?
+          EQUALIZER_UNITS & ~freeze : 0;
     end
 
     // Loc_rcvr_status
@@ -302,6 +331,25 @@ class bgt_ref_seq;
       if (forced || restart || software || negated_event[pair]) negated_run[pair] = 0;
       else if (!status_hold)
         negated_run[pair] = advance(negated_run[pair], average_polarity[pair] < 0);
+    end
+
+    // A collapse restart starts the pair's own failing and negated runs and the good run again
+    foreach (collapse_event[pair]) begin
+      if (!collapse_event[pair]) continue;
+      good_run = 0;
+      fail_run[pair] = 0;
+      negated_run[pair] = 0;
+    end
+
+    // Collapse runs restart outside the rule, with the schedule and at any pair's firing
+    foreach (collapse_acts[pair]) begin
+      if (!collapse_acts[pair] || restart || collapse_any) begin
+        collapse_fail_run[pair] = 0;
+        collapse_slow_run[pair] = 0;
+      end else begin
+        collapse_fail_run[pair] = advance(collapse_fail_run[pair], failing[pair]);
+        collapse_slow_run[pair] = advance(collapse_slow_run[pair], !good[pair]);
+      end
     end
     retrain_event = status && !next_status && phase_now == int'(PHASE_DATA);
     status = next_status;
@@ -338,6 +386,11 @@ class bgt_ref_seq;
         average_mse[pair] = AVERAGE_TOP;
         average_polarity[pair] = 0;
       end
+      if (collapse_event[pair]) begin
+        average_mse[pair] = AVERAGE_TOP;
+        average_signal[pair] = 0;
+        average_polarity[pair] = 0;
+      end
       if (restart_averages) begin
         average_mse[pair] = AVERAGE_TOP;
         average_signal[pair] = 0;
@@ -345,9 +398,14 @@ class bgt_ref_seq;
         average_polarity[pair] = 0;
       end
       holdoff_previous[pair] = holdoff[pair];
+
+      // Start bit; a clear in IDLE or with every average wins over the inversion
+      if (idle || restart_averages) alt[pair] = 0;
+      else if (collapse_event[pair]) alt[pair] = !alt[pair];
     end
 
     // Schedule; IDLE has no steps, so its entry loads the idle step
+    collapse_jump = collapse_any && !restart;
     if (restart && idle) begin
       if (changed) begin
         step_ctrl  = 0;
@@ -357,6 +415,8 @@ class bgt_ref_seq;
     end else if (restart) begin
       start_step(regs, regs.field(ADDR_SCHED_START, 16 * role + 4 * (phase_now - 1), SCHED_INDEX_W
                  ));
+    end else if (collapse_any) begin
+      start_step(regs, regs.field(ADDR_COLLAPSE_STEP, 0, SCHED_INDEX_W));
     end else if (!idle && !step_ctrl[13] && step_timer >= int'(step_ctrl >> 16) * 256 &&
                  (!step_ctrl[12] || far_end)) begin
       start_step(regs, (step_index + 1) % SCHED_STEPS);
