@@ -47,6 +47,10 @@ package bgt_tests_pkg;
   localparam int ADDR_SIGNAL_TRAINING = 'h174;
   localparam int ADDR_FAR_END_LEVEL = 'h178;
   localparam int ADDR_MSE_GATE = 'h17C;
+  localparam int ADDR_COLLAPSE_HOLD = 'h180;
+  localparam int ADDR_COLLAPSE_STEP = 'h184;
+  localparam int ADDR_FFE_ALT_PRE_INIT = 'h188;
+  localparam int ADDR_FFE_ALT_POST_INIT = 'h18C;
   localparam int ADDR_STEP_CTRL = 'h200;
   localparam int ADDR_STEP_SHIFT = 'h204;
 

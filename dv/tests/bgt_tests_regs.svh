@@ -36,7 +36,7 @@
       32'h0040_0173,
       32'h0020_011B,
       32'h0020_001F,
-      32'h0000_201F,
+      32'h0000_A01F,
       32'h0000_241F
   };
   localparam int unsigned STEP_SHIFT_RESET[SCHEDULE_STEPS] = '{
@@ -85,6 +85,11 @@
   localparam int unsigned MSE_OK_PAM5_RESET = 32'h0008_2000;
   localparam int unsigned FFE_MAIN_INIT_RESET = 32'h0004_0000;
   localparam int unsigned GAIN_INIT_RESET = 32'h0003_0000;
+  localparam int unsigned COLLAPSE_HOLD_RESET = 32'h8000_2000;
+  localparam int unsigned COLLAPSE_STEP_RESET = 32'h0000_000C;
+  localparam int unsigned FFE_ALT_PRE_INIT_RESET = 32'h0003_0000;
+  localparam int unsigned FFE_ALT_POST_INIT_RESET = 32'h000F_0000;
+  localparam int unsigned STEP_CTRL_WRITABLE = 32'hFFFF_FF7F;
   localparam int AVERAGE_MAX_VALUE = 32'h7FFF_FFFF;
 
   localparam int MAXWAIT_PERIOD = 2 * 256 + 1;
@@ -273,9 +278,17 @@
                                  32'h7FFF_FFFF));
     map.push_back(register_entry("MSE_GATE", -1, ADDR_MSE_GATE, ACCESS_RW, 32'h0020_4D5C,
                                  32'h7FFF_FFFF));
+    map.push_back(register_entry("COLLAPSE_HOLD", -1, ADDR_COLLAPSE_HOLD, ACCESS_RW,
+                                 COLLAPSE_HOLD_RESET, 32'hFFFF_FFFF));
+    map.push_back(register_entry("COLLAPSE_STEP", -1, ADDR_COLLAPSE_STEP, ACCESS_RW,
+                                 COLLAPSE_STEP_RESET, 32'h0000_000F));
+    map.push_back(register_entry("FFE_ALT_PRE_INIT", -1, ADDR_FFE_ALT_PRE_INIT, ACCESS_RW,
+                                 FFE_ALT_PRE_INIT_RESET, 32'h000F_FFFF));
+    map.push_back(register_entry("FFE_ALT_POST_INIT", -1, ADDR_FFE_ALT_POST_INIT, ACCESS_RW,
+                                 FFE_ALT_POST_INIT_RESET, 32'h000F_FFFF));
     for (int step = 0; step < SCHEDULE_STEPS; step++) begin
       map.push_back(register_entry("STEP_CTRL", step, ADDR_STEP_CTRL + 8 * step, ACCESS_RW,
-                                   STEP_CTRL_RESET[step], 32'hFFFF_7F7F));
+                                   STEP_CTRL_RESET[step], STEP_CTRL_WRITABLE));
       map.push_back(register_entry("STEP_SHIFT", step, ADDR_STEP_SHIFT + 8 * step, ACCESS_RW,
                                    STEP_SHIFT_RESET[step], 32'h01FF_FFFF));
     end
@@ -301,7 +314,7 @@
         end
         return result;
       end
-      "FFE_MAIN_INIT": begin
+      "FFE_MAIN_INIT", "FFE_ALT_PRE_INIT", "FFE_ALT_POST_INIT": begin
         value = sign_extend(longint'(written), FFE_COEF_W);
         return int'(coef_clamp_int(2, value)) & 32'h000F_FFFF;
       end
@@ -338,6 +351,18 @@
     env.expect_reg(entry.offset, kept);
     env.write_reg(entry.offset, entry.reset);
   endtask
+
+  // Words at and beyond both ends of the FFE range, with bits above the field set in some
+  localparam int unsigned FFE_INIT_EDGES[8] = '{
+      32'h0007_FFFF,
+      32'h0007_FFE0,
+      32'h0007_FFDF,
+      32'h0008_0000,
+      32'h0008_0020,
+      32'h0008_0021,
+      32'hFFF7_FFFF,
+      32'h5558_0000
+  };
 
   // Every register: reset value, access type, fields that read as zero, error responses
   task automatic test_reg_map(bgt_tb_env env);
@@ -377,6 +402,21 @@
     env.write_reg(REG_FREEZE, 0);
     env.expect_reg(REG_FREEZE, 0);
     env.note("read-write registers written with ones, zeros, random words and partial strobes");
+
+    // Clamp the three FFE initial values at both ends of the FFE range
+    foreach (map[index]) begin
+      if (map[index].name != "FFE_MAIN_INIT" && map[index].name != "FFE_ALT_PRE_INIT" &&
+          map[index].name != "FFE_ALT_POST_INIT")
+        continue;
+      foreach (FFE_INIT_EDGES[edge_index]) begin
+        env.write_reg(map[index].offset, FFE_INIT_EDGES[edge_index]);
+        env.expect_reg(map[index].offset, stored_value(map[index], FFE_INIT_EDGES[edge_index]));
+      end
+      env.write_reg(map[index].offset, map[index].reset);
+      env.expect_reg(map[index].offset, map[index].reset);
+    end
+    env.note($sformatf("FFE initial values clamped to +-%0d on %0d edge words each", FFE_LIMIT,
+                       $size(FFE_INIT_EDGES)));
 
     // Read-only registers ignore writes and answer with an error
     foreach (map[index]) begin
@@ -551,6 +591,20 @@
     return best;
   endfunction
 
+  typedef struct {
+    string name;
+    int shift;
+    int unsigned mask;
+  } header_field_t;
+
+  // Fields of the collapse restart that share a register with another field
+  function automatic void collapse_fields(output header_field_t fields[$]);
+    fields.delete();
+    fields.push_back('{"STEP_CTRL", 15, 32'h0000_8000});
+    fields.push_back('{"COLLAPSE_HOLD", 0, 32'h0000_FFFF});
+    fields.push_back('{"COLLAPSE_HOLD", 16, 32'hFFFF_0000});
+  endfunction
+
   // Offsets, reset values and field positions of the C header against the block
   task automatic test_reg_header(bgt_tb_env env);
     int unsigned macros[string];
@@ -571,6 +625,7 @@
     int position;
     string key;
     string base;
+    header_field_t wanted[$];
     map = register_map();
     env.adc_mode = ADC_RANDOM;
     env.adc_random_span = 64;
@@ -666,6 +721,27 @@
     env.note($sformatf("%0d field macros checked, %0d of them written and read back", fields,
                        written));
     env.check(fields > 0, "no field macro found in the header");
+
+    // Find the collapse fields of the interface document among the field macros
+    collapse_fields(wanted);
+    foreach (wanted[index]) begin
+      key = "";
+      foreach (macros[name]) begin
+        position = field_suffix(name);
+        if (position < 0 || position + 6 != name.len()) continue;
+        base  = {name.substr(0, position - 1), "_MASK"};
+        found = field_register(map, name);
+        if (found < 0 || map[found].name != wanted[index].name) continue;
+        if (macros[name] == wanted[index].shift && macros.exists(base) &&
+            macros[base] == wanted[index].mask)
+          key = name;
+      end
+      env.note($sformatf("%s field 0x%08h from bit %0d: %s", wanted[index].name,
+                         wanted[index].mask, wanted[index].shift,
+                         key == "" ? "not in the header" : key));
+      env.check(key != "", $sformatf("the header has no %s field with mask 0x%08h",
+                                     wanted[index].name, wanted[index].mask));
+    end
   endtask
 
   function automatic int unsigned field(int unsigned word, int shift, int width);
