@@ -919,6 +919,7 @@ package bgt_tests_pkg;
   `include "bgt_tests_trace.svh"
   `include "bgt_tests_gate.svh"
   `include "bgt_tests_polarity.svh"
+  `include "bgt_tests_collapse.svh"
 
   // Role and phase of a 100 m phase test, from its name. Verilator copies a
   // test task into the test coroutine at every call, so the 16 phase tests
@@ -1055,6 +1056,7 @@ package bgt_tests_pkg;
           "gate_change":
       test_gate(env, name);
       "polarity_negated", "holdoff_pause": test_polarity(env, name);
+      "collapse_restart": test_collapse_restart(env);
       default: begin
         if (reported_setting(name, reported)) test_reported_start(env, name);
         else if (phase_test_name(name, leader, phase)) test_phase_startup(env, leader, phase);
