@@ -452,6 +452,7 @@ module bgt_model_smoke;
     holdoff_pause_cases();
     negated_pair_cases();
     windup_cases();
+    collapse_cases();
     event_count_cases();
     scoreboard_cases();
     $display("%0d passed, %0d failed", passed, failed);

@@ -1723,3 +1723,97 @@ task automatic windup_cases();
   windup_kept_case("follower in TRAINING", PHASE_TRAINING, 0, 0);
   windup_kept_case("follower in SILENT in software mode", PHASE_SILENT, 0, 1);
 endtask
+
+// Leader in TRAINING with the ADC at 0, every pair failing on A_sig, only pair 1 counted
+function automatic void collapse_setup(bgt_ref_model model, int unsigned hold);
+  model.set_register(0, ADDR_AVERAGE, 'h0002_088A);
+  model.set_register(0, ADDR_STEP_CTRL + 8 * 8, 'h0000_A000);
+  model.set_register(0, ADDR_STEP_CTRL + 8 * 9, 'h0000_A000);
+  model.set_register(0, ADDR_COLLAPSE_STEP, 9);
+  model.set_register(0, ADDR_COLLAPSE_HOLD, hold);
+  model.load_coef(1, COEF_UNIT_DFE, 1, 0, 2, 3000);
+  model.load_coef(1, COEF_UNIT_DFE, 0, 0, 2, 3000);
+endfunction
+
+function automatic int ffe_tap(bgt_ref_model model, int pair, int offset);
+  return model.coef_value(COEF_UNIT_FFE, pair, 0, FFE_CURSOR + offset);
+endfunction
+
+// Collapse restart: firing, second start, jump, return to the first start, meeting a RETRAIN
+task automatic collapse_cases();
+  bgt_ref_model model = new();
+  bgt_ref_model off = new();
+  bgt_ref_model ok = new();
+  phase_change_t phases[$];
+  port_event_t events[$];
+  int fires;
+
+  $display("smoke: collapse restart cases");
+  phases = '{phase_from(0, PHASE_IDLE, 1), phase_from(2, PHASE_TRAINING, 1)};
+
+  // TRAINING is held from cycle 3 and step 8 applies from cycle 4, so FAILING 16 fires in 19
+  collapse_setup(model, 16);
+  drive(model, phases, events, 18);
+  expect_value("no firing in cycle 18", 0, int'(model.seq.collapse_event[1]));
+  drive(model, phases, events, 19);
+  expect_value("pair 1 fires in cycle 19", 1, int'(model.seq.collapse_event[1]));
+  expect_value("pair 0 outside STATUS_PAIRS", 0, int'(model.seq.collapse_event[0]));
+  expect_value("ALT of pair 1 set", 1, int'(model.seq.alt[1]));
+  expect_value("tap P-1 of pair 1 at FFE_ALT_PRE_INIT", 196608, ffe_tap(model, 1, -1));
+  expect_value("main tap of pair 1 at FFE_MAIN_INIT", 262144, ffe_tap(model, 1, 0));
+  expect_value("tap P+1 of pair 1 at FFE_ALT_POST_INIT", -65536, ffe_tap(model, 1, 1));
+  expect_value("DFE tap 2 of pair 1 cleared", 0, model.coef_value(COEF_UNIT_DFE, 1, 0, 2));
+  expect_value("DFE tap 2 of pair 0 kept", 3000, model.coef_value(COEF_UNIT_DFE, 0, 0, 2));
+  expect_value("tap P-1 of pair 0 at the first start", 0, ffe_tap(model, 0, -1));
+  expect_value("STEP in cycle 20", 9, status_step(read_at(model, phases, events, 20, ADDR_STATUS)));
+  expect_value("COLLAPSE_START in cycle 20", 2, int'(read_at(
+               model, phases, events, 20, ADDR_COLLAPSE_START)));
+  expect_value("MSE[1] in cycle 20", 'h7FFF_FFFF, int'(read_at(
+               model, phases, events, 20, ADDR_MSE + 4)));
+
+  // The runs restart at the firing, so the next one comes 16 cycles later, back to the first start
+  drive(model, phases, events, 34);
+  expect_value("no firing in cycle 34", 0, int'(model.seq.collapse_event[1]));
+  drive(model, phases, events, 35);
+  expect_value("pair 1 fires again in cycle 35", 1, int'(model.seq.collapse_event[1]));
+  expect_value("ALT of pair 1 clear", 0, int'(model.seq.alt[1]));
+  expect_value("tap P-1 of pair 1 at the first start", 0, ffe_tap(model, 1, -1));
+  expect_value("tap P+1 of pair 1 at the first start", 0, ffe_tap(model, 1, 1));
+
+  // A RETRAIN acting in the third firing's cycle 51 wins: first step, first start
+  model.write_register(50, ADDR_RETRAIN, 1);
+  drive(model, phases, events, 51);
+  expect_value("pair 1 fires in cycle 51", 1, int'(model.seq.collapse_event[1]));
+  expect_value("no jump beside the RETRAIN", 0, int'(model.seq.collapse_jump));
+  expect_value("ALT cleared by the RETRAIN", 0, int'(model.seq.alt[1]));
+  expect_value("tap P-1 of pair 1 after the RETRAIN", 0, ffe_tap(model, 1, -1));
+  expect_value("STEP in cycle 52", 8, status_step(read_at(model, phases, events, 52, ADDR_STATUS)));
+
+  // Both holds at 0 turn the rule off
+  collapse_setup(off, 0);
+  fires = 0;
+  while (off.cycle < 200) begin
+    drive(off, phases, events, off.cycle);
+    if (off.seq.collapse_event[1]) fires++;
+  end
+  expect_value("no firing with both holds 0", 0, fires);
+
+  // SLOW alone fires for a pair that is not good, the FFE frozen and the status OK stop it
+  collapse_setup(ok, 'h0010_0000);
+  ok.set_register(0, ADDR_FREEZE, 1 << ADAPT_FFE);
+  ok.set_register(30, ADDR_FREEZE, 0);
+  drive(ok, phases, events, 44);
+  expect_value("no firing with the FFE frozen up to cycle 29", 0, int'(ok.seq.alt[1]));
+  expect_value("no firing in cycle 44", 0, int'(ok.seq.collapse_event[1]));
+  drive(ok, phases, events, 45);
+  expect_value("SLOW fires 16 cycles after the FFE is released", 1, int'(ok.seq.collapse_event[1]));
+  // Force the held status to OK, which no pair of this input reaches
+  ok.seq.status = 1;
+  fires = 0;
+  while (ok.cycle < 100) begin
+    drive(ok, phases, events, ok.cycle);
+    ok.seq.status = 1;
+    if (ok.seq.collapse_event[1]) fires++;
+  end
+  expect_value("no firing while the status is OK", 0, fires);
+endtask

@@ -210,8 +210,15 @@ class bgt_ref_model extends bgt_ref_datapath;
       ADDR_RETRAIN:      return 0;
       ADDR_TIMING_PHASE: return unsigned'(int'(timing.phase_acc));
       ADDR_TIMING_FREQ:  return unsigned'(int'(timing.freq));
+      ADDR_COLLAPSE_START: return collapse_start_bits();
       default:           return regs.word(offset);
     endcase
+  endfunction
+
+  function int unsigned collapse_start_bits();
+    int unsigned bits = 0;
+    foreach (seq.alt[pair]) bits |= (seq.alt[pair] ? 32'd1 : 32'd0) << pair;
+    return bits;
   endfunction
 
   function int unsigned status_word();

@@ -61,6 +61,7 @@ localparam int ADDR_COLLAPSE_HOLD = 'h180;
 localparam int ADDR_COLLAPSE_STEP = 'h184;
 localparam int ADDR_FFE_ALT_PRE_INIT = 'h188;
 localparam int ADDR_FFE_ALT_POST_INIT = 'h18C;
+localparam int ADDR_COLLAPSE_START = 'h190;
 localparam int ADDR_STEP_CTRL = 'h200;
 localparam int ADDR_STEP_SHIFT = 'h204;
 localparam int ADDR_SCHED_LAST = ADDR_STEP_SHIFT + 8 * (SCHED_STEPS - 1);
@@ -239,7 +240,7 @@ function automatic bit register_in_map(int offset);
   endcase
   case (offset)
     ADDR_ID, ADDR_STATUS, ADDR_COEF_RDATA, ADDR_COEF_CMD, ADDR_CNT_ILLEGAL_PHASE, ADDR_RETRAIN,
-        ADDR_STICKY, ADDR_TIMING_PHASE, ADDR_TIMING_FREQ:
+        ADDR_STICKY, ADDR_TIMING_PHASE, ADDR_TIMING_FREQ, ADDR_COLLAPSE_START:
     return 1;
     default: return 0;
   endcase
@@ -251,7 +252,7 @@ function automatic bit register_read_only(int offset);
     default: ;
   endcase
   return offset == ADDR_ID || offset == ADDR_STATUS || offset == ADDR_COEF_RDATA ||
-      offset == ADDR_TIMING_PHASE || offset == ADDR_TIMING_FREQ;
+      offset == ADDR_TIMING_PHASE || offset == ADDR_TIMING_FREQ || offset == ADDR_COLLAPSE_START;
 endfunction
 
 // Value stored by a write, with the clamps of DESKEW and the initial values

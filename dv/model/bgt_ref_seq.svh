@@ -176,7 +176,7 @@ class bgt_ref_seq;
     longint freq_limit = longint'(regs.field(ADDR_TIMING_LIMIT, 0, FREQ_LIMIT_W));
     bit windup_armed = role == int'(ROLE_FOLLOWER) && phase_now == int'(PHASE_SILENT) && !software;
     bit collapse_armed = role == int'(ROLE_LEADER) && phase_now == int'(PHASE_TRAINING) &&
-        step_ctrl[15] && !software;
+        step_ctrl[15] && !software && !status && ((freeze >> int'(ADAPT_FFE)) & 1) == 0;
     int collapse_failing_hold = regs.field(ADDR_COLLAPSE_HOLD, 0, 16);
     int collapse_slow_hold = regs.field(ADDR_COLLAPSE_HOLD, 16, 16);
     bit wound = (freq < 0 ? -freq : freq) > WINDUP_MARGIN * freq_limit;
@@ -294,12 +294,15 @@ class bgt_ref_seq;
           fires(negated_run[pair], negative, fail_hold);
     end
 
-    // Collapse restart of the leader's counted pairs in a step with COLLAPSE
+    // Collapse restart of the leader's counted pairs in a step with COLLAPSE, while NOT_OK
+    // A hold of 0 turns its own condition off instead of firing in every cycle.
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       collapse_acts[pair] = collapse_armed && status_pairs[pair];
       collapse_event[pair] = collapse_acts[pair] &&
-          (fires(collapse_fail_run[pair], failing[pair], collapse_failing_hold) ||
-           fires(collapse_slow_run[pair], !good[pair], collapse_slow_hold));
+          ((collapse_failing_hold != 0 &&
+            fires(collapse_fail_run[pair], failing[pair], collapse_failing_hold)) ||
+           (collapse_slow_hold != 0 &&
+            fires(collapse_slow_run[pair], !good[pair], collapse_slow_hold)));
       if (collapse_event[pair]) collapse_any = 1;
       pair_units[pair] = negated_event[pair] || collapse_event[pair] ?
           EQUALIZER_UNITS & ~freeze : 0;
@@ -333,11 +336,10 @@ class bgt_ref_seq;
         negated_run[pair] = advance(negated_run[pair], average_polarity[pair] < 0);
     end
 
-    // A collapse restart starts the pair's own failing and negated runs and the good run again
+    // A collapse restart starts the pair's negated run and the good run again
     foreach (collapse_event[pair]) begin
       if (!collapse_event[pair]) continue;
       good_run = 0;
-      fail_run[pair] = 0;
       negated_run[pair] = 0;
     end
 
