@@ -118,8 +118,10 @@
     int value;
     int wrong;
     string taps;
+    string start;
     wrong = 0;
     taps = "";
+    start = alt ? "second" : "first";
     for (int tap = 0; tap < FFE_TAPS; tap++) begin
       env.read_coef(2, pair, 0, tap, value);
       if (tap >= FFE_CURSOR - 1 && tap <= FFE_CURSOR + 1) taps = {taps, $sformatf(" %0d", value)};
@@ -137,15 +139,22 @@
     if (value != GAIN_UNITY_STORED) wrong++;
     env.note($sformatf(
              "%s: pair %0d FFE taps P-1, P, P+1%s (%s start), %0d of %0d coefficients off",
-             label, pair, taps, alt ? "second" : "first", wrong, FFE_TAPS + DFE_TAPS + 1));
-    env.check(wrong == 0, $sformatf("%s: pair %0d did not take the %s start", label, pair,
-                                    alt ? "second" : "first"));
+             label, pair, taps, start, wrong, FFE_TAPS + DFE_TAPS + 1));
+    env.check(wrong == 0, $sformatf("%s: pair %0d did not take the %s start", label, pair, start));
   endtask
 
   // Wait until the transfer started next completes at the end of the given cycle
   task automatic collapse_align(bgt_tb_env env, longint completes);
     if (completes - 1 > env.current_dut_cycle())
       env.cycles(int'(completes - 1 - env.current_dut_cycle()));
+  endtask
+
+  task automatic check_start_bits(bgt_tb_env env, string label, int unsigned expected);
+    int unsigned value;
+    env.read_reg(ADDR_COLLAPSE_START, value);
+    env.note($sformatf("%s: COLLAPSE_START 0x%0h", label, value));
+    env.check(value == expected, $sformatf("%s: COLLAPSE_START 0x%0h, expected 0x%0h", label, value,
+                                           expected));
   endtask
 
   // Check the watch's record of one firing
@@ -261,6 +270,7 @@
                  COLLAPSE_JUMP_STEP);
 
     // Second start on the pair, the other pairs kept
+    check_start_bits(env, "after the first firing", 1 << pair);
     check_collapse_start(env, "after the first firing", pair, 1'b1);
     check_collapse_markers(env, "after the first firing", pair);
 
@@ -289,6 +299,7 @@
               "STATUS.STEP %0d after the second firing", field(value, STATUS_STEP_SHIFT, 4)));
 
     // First start again on the pair
+    check_start_bits(env, "after the second firing", 0);
     check_collapse_start(env, "after the second firing", pair, 1'b0);
     check_collapse_markers(env, "after the second firing", pair);
 
@@ -308,12 +319,21 @@
               "the schedule left the COLLAPSE step in software mode");
     check_collapse_markers(env, "software mode", -1);
 
-    // Leave software mode and meet the next firing with a RETRAIN
+    // The FFE frozen for longer than the hold
+    env.write_reg(REG_FREEZE, 1 << ADAPT_FFE);
     env.write_reg(REG_ADAPT_CTRL, 0);
+    fires = watch.fire_cycles.size();
+    env.cycles(COLLAPSE_QUIET_CYCLES);
+    env.note($sformatf("FREEZE.FFE for %0d cycles: %0d firings", COLLAPSE_QUIET_CYCLES,
+                       watch.fire_cycles.size() - fires));
+    env.check(watch.fire_cycles.size() == fires, "the rule fired with the FFE frozen");
+
+    // Release the FFE and meet the next firing with a RETRAIN
+    env.write_reg(REG_FREEZE, 0);
     released = completed_cycle(env);
     third_fire = released + COLLAPSE_HOLD_CYCLES;
     env.note($sformatf(
-             "software mode left in cycle %0d, third firing due in cycle %0d, model's slow run %0d in cycle %0d",
+             "FFE released in cycle %0d, third firing due in cycle %0d, model's slow run %0d in cycle %0d",
              released, third_fire, env.scoreboard.reference.seq.collapse_slow_run[pair],
              env.current_dut_cycle()));
     collapse_align(env, third_fire - 1);
@@ -329,6 +349,7 @@
               field(value, STATUS_STEP_SHIFT, 4), leader_first));
     env.read_reg(ADDR_MSE + 4 * pair, value);
     env.note($sformatf("MSE[%0d] 0x%08h in cycle %0d", pair, value, completed_cycle(env)));
+    check_start_bits(env, "after the firing with a RETRAIN", 0);
     check_collapse_start(env, "after the firing with a RETRAIN", pair, 1'b0);
     env.check(!watch.fire_averages_bad, "a firing left A_mse, A_sig or A_pol of its pair unrestarted");
 

@@ -51,6 +51,7 @@ package bgt_tests_pkg;
   localparam int ADDR_COLLAPSE_STEP = 'h184;
   localparam int ADDR_FFE_ALT_PRE_INIT = 'h188;
   localparam int ADDR_FFE_ALT_POST_INIT = 'h18C;
+  localparam int ADDR_COLLAPSE_START = 'h190;
   localparam int ADDR_STEP_CTRL = 'h200;
   localparam int ADDR_STEP_SHIFT = 'h204;
 

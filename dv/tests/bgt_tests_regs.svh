@@ -286,6 +286,7 @@
                                  FFE_ALT_PRE_INIT_RESET, 32'h000F_FFFF));
     map.push_back(register_entry("FFE_ALT_POST_INIT", -1, ADDR_FFE_ALT_POST_INIT, ACCESS_RW,
                                  FFE_ALT_POST_INIT_RESET, 32'h000F_FFFF));
+    map.push_back(register_entry("COLLAPSE_START", -1, ADDR_COLLAPSE_START, ACCESS_RO, 0, 0));
     for (int step = 0; step < SCHEDULE_STEPS; step++) begin
       map.push_back(register_entry("STEP_CTRL", step, ADDR_STEP_CTRL + 8 * step, ACCESS_RW,
                                    STEP_CTRL_RESET[step], STEP_CTRL_WRITABLE));
