@@ -794,8 +794,8 @@ The model differs from the block in these points:
   difference with the one IDLE at the start of each run.
 * The stimulus comes from NumPy's generator, so a start-up of the model
   follows the same statistics as the testbench but not its symbols and noise.
-* The model applies the collapse restart of the leader (see `Collapse restart
-  of the leader`_), which the block does not have.
+* The model's collapse restart of the leader (see `Collapse restart of the
+  leader`_) does not look at FREEZE, which the study never sets.
 
 You run the study with ``make -C dv study``. It generates the channels of
 0, 50 and 100 m for channel seeds 1 to 3 (``bgt_channel.py --seed``) and their
@@ -1755,7 +1755,8 @@ and tap ``P+1`` at -0.25, which moves the pair's cursor half a symbol later
 and opens the eye of a pulse whose two largest samples are nearly equal. Each
 restart toggles the start, and every pair returns to the first start when
 the averages of the whole port restart. The rule is the model's default, and
-the block does not have it yet. You turn it off with ``--register
+the block and the reference model have it as the specification states it,
+with COLLAPSE set in step 14 of the reset schedule. You turn it off with ``--register
 collapse_hold=0 --register collapse_slow_hold=0``.
 
 .. list-table:: Study registers of the collapse restart
@@ -1951,11 +1952,13 @@ Register, reset and rule tests
    * - ``reg_map``
      - reset value and access type of every register, fields that read as
        zero, every unmapped address refused, partial strobes, back-to-back and
-       waited transfers
+       waited transfers, and FFE_MAIN_INIT, FFE_ALT_PRE_INIT and
+       FFE_ALT_POST_INIT written at and beyond both ends of the FFE range
    * - ``reg_header``
      - offsets, fields and reset values taken from ``include/bgt_regs.h`` (the
        header is compiled as C99 and evaluated by ``bgt_regs_table.py``) and
-       checked over APB
+       checked over APB. The header must also give a field macro for
+       STEP_CTRL.COLLAPSE and for both holds of COLLAPSE_HOLD
    * - ``counter_events``
      - every new counter driven by its own event and read, a clear meeting an
        event in one cycle
@@ -2031,6 +2034,30 @@ Register, reset and rule tests
        MAXWAIT expires in W. The echo and NEXT coefficients must keep their
        loaded values, the FFE, DFE and gain trim must be reinitialized, and
        CNT_MAXWAIT and STICKY.MAXWAIT must show one expiry
+   * - ``collapse_restart``
+     - a leader in TRAINING with the PAM5 slicer forced, MSE_SHIFT 6 and
+       steps that adapt nothing: step 8 for 512 cycles, then steps 9 and 10
+       (LAST) with COLLAPSE. COLLAPSE_STEP is 10, FAILING 2,048,
+       FFE_ALT_PRE_INIT 0.6875 and FFE_ALT_POST_INIT -0.1875. Three pairs
+       carry the LEVELS signal at unity gain and are good from step 9 on. The
+       fourth, drawn from the seed, carries zeros, so it fails on ``A_sig``
+       whatever its FFE start. Markers below the used LSB are loaded into FFE
+       taps 0, ``P-1`` and ``P+1``, DFE tap 0 and the gain trim of every pair.
+       The rule must fire for that pair alone exactly FAILING cycles after
+       step 9 starts, STATUS.STEP must read 9 up to that cycle and 10 after
+       it, and the pair must read the second start (``P-1`` and ``P+1`` at
+       the two registers, the main tap at FFE_MAIN_INIT, the other FFE and
+       DFE taps 0, the gain trim at GAIN_INIT) while the other pairs keep
+       their markers. With SLOW at 2,048 and FAILING at 65,535 the second
+       firing comes 2,048 cycles later, MSE of the pair must read below its
+       maximum in the cycle before it and the maximum in the cycle after it,
+       and the pair must be back at the first start. COLLAPSE_START must
+       show the start bits after each firing. The rule must not fire in
+       2,560 cycles of software mode, nor in 2,560 cycles with FREEZE.FFE
+       set, nor for a follower in step 9. A RETRAIN write that completes in
+       the cycle before the third firing must win, with STATUS.STEP at the
+       leader's first TRAINING step, COLLAPSE_START 0 and the pair at the
+       first start
    * - ``holdoff_pause``
      - the same link with every unit frozen, OK_HOLD 1024 and a RETRAIN, then
        four isolated rail samples on pair 2 during the hold. The good run
