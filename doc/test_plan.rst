@@ -2054,10 +2054,14 @@ Register, reset and rule tests
        and the pair must be back at the first start. COLLAPSE_START must
        show the start bits after each firing. The rule must not fire in
        2,560 cycles of software mode, nor in 2,560 cycles with FREEZE.FFE
-       set, nor for a follower in step 9. A RETRAIN write that completes in
-       the cycle before the third firing must win, with STATUS.STEP at the
-       leader's first TRAINING step, COLLAPSE_START 0 and the pair at the
-       first start
+       set, and every marker must still read back after them. A RETRAIN
+       write that completes in the cycle before the third firing must win,
+       with STATUS.STEP at the leader's first TRAINING step, COLLAPSE_START 0
+       and the pair at the first start. The silent pair then takes the LEVELS
+       signal, the status goes OK in step 9 with OK_HOLD 256, and
+       MSE_OK_PAM5 is written to 0 so that no pair is good and none is
+       failing. The rule must not fire in the next 2,560 cycles, and the
+       status must stay OK. Last, a follower in step 9 must not fire
    * - ``holdoff_pause``
      - the same link with every unit frozen, OK_HOLD 1024 and a RETRAIN, then
        four isolated rail samples on pair 2 during the hold. The good run

@@ -66,7 +66,7 @@ localparam int ADDR_STEP_CTRL = 'h200;
 localparam int ADDR_STEP_SHIFT = 'h204;
 localparam int ADDR_SCHED_LAST = ADDR_STEP_SHIFT + 8 * (SCHED_STEPS - 1);
 
-localparam int unsigned ID_VALUE = 'h4247_5402;
+localparam int unsigned ID_VALUE = 'h4247_5403;
 
 // CANCEL_SHIFT fields of one pair, two's complement
 localparam int CANCEL_SHIFT_STRIDE = 8;

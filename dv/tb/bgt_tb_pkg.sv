@@ -56,7 +56,7 @@ package bgt_tb_pkg;
   localparam int REG_STEP_CTRL = 'h200;
   localparam int REG_STEP_SHIFT = 'h204;
 
-  localparam int unsigned ID_VALUE = 32'h4247_5402;
+  localparam int unsigned ID_VALUE = 32'h4247_5403;
   localparam int AFE_RESET = 'h2000;
   localparam int SHAPER_RESET = 'h2060;
 

@@ -14,6 +14,7 @@
   localparam int COLLAPSE_GAIN_MARKER = GAIN_UNITY_STORED + 5;
   localparam int COLLAPSE_WAIT_LIMIT = 8000;
   localparam int COLLAPSE_QUIET_CYCLES = COLLAPSE_HOLD_CYCLES + 512;
+  localparam int COLLAPSE_OK_HOLD = 256;
 
   // Collapse rule of the reference model, looked at after the model stepped through cycle q:
   // the cycle at whose end each step last started, and for every firing its cycle, the pairs,
@@ -198,6 +199,7 @@
     int read_errors;
     int fires;
     int leader_first;
+    int waited;
     adc = new(env);
     watch = new(env);
     fork
@@ -327,6 +329,7 @@
     env.note($sformatf("FREEZE.FFE for %0d cycles: %0d firings", COLLAPSE_QUIET_CYCLES,
                        watch.fire_cycles.size() - fires));
     env.check(watch.fire_cycles.size() == fires, "the rule fired with the FFE frozen");
+    check_collapse_markers(env, "FFE frozen", -1);
 
     // Release the FFE and meet the next firing with a RETRAIN
     env.write_reg(REG_FREEZE, 0);
@@ -352,6 +355,21 @@
     check_start_bits(env, "after the firing with a RETRAIN", 0);
     check_collapse_start(env, "after the firing with a RETRAIN", pair, 1'b0);
     env.check(!watch.fire_averages_bad, "a firing left A_mse, A_sig or A_pol of its pair unrestarted");
+
+    // Every pair good until the status is OK in step 9, then none good and none failing
+    adc.mode[pair] = OVERRIDE_LEVELS;
+    env.write_reg(ADDR_STATUS_HOLD, (STATUS_HOLD_RESET & 32'hFFFF_0000) | COLLAPSE_OK_HOLD);
+    wait_status(env, 1'b1, COLLAPSE_WAIT_LIMIT, "every pair on the LEVELS signal", waited);
+    env.write_reg(ADDR_MSE_OK_PAM5, 0);
+    fires = watch.fire_cycles.size();
+    env.cycles(COLLAPSE_QUIET_CYCLES);
+    env.read_reg(REG_STATUS, value);
+    env.note($sformatf("status OK and no pair good for %0d cycles: %0d firings, STATUS 0x%08h",
+                       COLLAPSE_QUIET_CYCLES, watch.fire_cycles.size() - fires, value));
+    env.check((value & STATUS_OK_MASK) != 0, "the status dropped with no pair failing");
+    env.check(field(value, STATUS_STEP_SHIFT, 4) == COLLAPSE_FIRST_STEP,
+              "the schedule left the COLLAPSE step with the status OK");
+    env.check(watch.fire_cycles.size() == fires, "the rule fired while the status was OK");
 
     // The follower in a COLLAPSE step
     env.ctl_phase = int'(PHASE_IDLE);

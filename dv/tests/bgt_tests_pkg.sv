@@ -9,7 +9,7 @@ package bgt_tests_pkg;
   localparam real CANCEL_TARGET_DB = 45.0;
 
   // Identifier and register offsets of the current map
-  localparam int unsigned BLOCK_ID = 32'h4247_5402;
+  localparam int unsigned BLOCK_ID = 32'h4247_5403;
   localparam int ADDR_FFE_MAIN_INIT = 'h034;
   localparam int ADDR_GAIN_INIT = 'h038;
   localparam int ADDR_RETRAIN = 'h03C;
