@@ -482,7 +482,10 @@ every pair that failed.
        follower reaches OK at 72,430 symbols. The leader holds pair 1 at
        +0.51 UI (0.426/0.611) near 6.0 to 7.1 dB and pair 2 at +0.42 UI near
        16.4 to 17.2 dB, with pairs 0 and 3 at 27.5 and 44.2 dB, and no OK
-       comes within 154,096 cycles of the second start
+       comes within 154,096 cycles of the second start. With the collapse
+       restart step 14 goes back to step 12 twice, and the leader reaches OK
+       at 261,538 symbols with pairs at 27.1, 34.9, 28.6 and 39.8 dB and no
+       wrong decision in DATA
    * - ``closed_eye_follower_50m``
      - follower at +150 ppm, 50 m, 87.5 LSB per level, AFE delay 2, pairs 0
        and 3 at +0.74 and +0.71 UI, pairs 1 and 2 drawn (+0.51, +0.47 UI),
@@ -521,8 +524,8 @@ Six of the nine tests showed the reported failure on the design before the
 polarity rule, the paused good run, the windup restart and the leader's
 schedule change. With them ``closed_eye_sign_50m``,
 ``sparse_rail_full_scale``, ``windup_full_scale``, ``closed_eye_leader_50m``
-and ``closed_eye_leader_50m_afe2`` pass, and ``closed_eye_restart_0m_leader``
-is listed in ``known_failures.txt``. Two of them needed another stimulus seed
+and ``closed_eye_leader_50m_afe2`` pass, and with the collapse restart
+``closed_eye_restart_0m_leader`` passes as well. Two of them needed another stimulus seed
 than the first one tried (621 instead of 521, 628 instead of 528), and the
 table gives what the first seed showed. In the three that pass, the follower's
 loop moved the named pair away from its closed eye within the first steps of

@@ -18,9 +18,10 @@ near full scale and after a replug, and the loop-timed follower at 0 m and at
 symbols no longer qualifies and is started again. The follower's equalizer can
 still stall in TRAINING for some stimuli, a step of the partner's clock in DATA
 loses lock, and a pair whose arrival phase puts two nearly equal samples at its
-pulse peak can stay near 6 dB, so that the leader does not start up at some
-such phases at 0 and 50 m (in 19 of 48 leaders of the start-up study, and at
-0 m after a follower start), and neither role starts up at 100 m (see
+pulse peak can stay near 6 dB. The collapse restart starts such a pair of the
+leader again from its other FFE start, which passes the leader at 0 m after a
+follower start, but in the start-up study's cycle model 8 of 48 leaders at 0
+and 50 m still do not start up, and neither role starts up at 100 m (see
 [Known issues](#known-issues)). A follower whose frequency stays
 near its limit in SILENT starts its acquisition again, so the follower near
 full scale at 0 m that wound its frequency up now starts up.
@@ -77,7 +78,9 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
   keeps a pair deciding the negated partner symbols from qualifying and
   starts its equalizer again, and a windup restart that starts the
   follower's SILENT schedule, its equalizers and its frequency again when
-  the frequency has stayed within an eighth of its limit for 4,096 cycles.
+  the frequency has stayed within an eighth of its limit for 4,096 cycles,
+  and a collapse restart that starts a leader's pair again from its other
+  FFE start when it stays failing or short of good in TRAINING step 14.
 - Timing recovery: Mueller-Muller detector over a register mask of pairs,
   with a term from the DFE's first tap and the FFE taps next to the main tap,
   weighted by the decisions, that gives the loop its lock point while the FFE
@@ -140,7 +143,9 @@ sequencer included. In the run below no test showed a mismatch. The SNR and
 echo figures with ideal coefficients use the MMSE coefficients of
 `dv/scripts/bgt_double_model.py` for the generated channel, loaded over APB.
 The figures come from one `make test` run of the current design (seeds of
-`dv/tests/bgt_test_list.txt`).
+`dv/tests/bgt_test_list.txt`), except the rows of `closed_eye_restart_0m_leader`
+and `collapse_restart`, which come from a later run of the leader, restart and
+register tests on the design with the collapse restart.
 
 | Figure | Target (specification) | Measured | Make target |
 |---|---|---|---|
@@ -173,11 +178,13 @@ The figures come from one `make test` run of the current design (seeds of
 | Phase wraps of the loop-timed follower at 0 m near full scale, partner at +150 ppm, then a new start at -150 ppm | every wrap absorbed, slip counters equal to the wraps | 3 forward and 3 backward wraps, each between two cycles, 80,000 decisions per run and 592 around each wrap with none wrong, CNT_SLIP equal to the wraps of the port and the interpolator | `make test` (`phase_wraps_full_scale`) |
 | Follower's phase command at the change from TRAINING to DATA, 50 m, partner at -150 ppm | a few codes, status stays OK | at most 1.5 codes off the partner's clock over 4,096 cycles of DATA (the test's limit is 4), no status drop, none wrong in 16,000 decisions | `make test` (`data_transition_50m`) |
 | Decisions of the loop-timed follower at 50 m while the partner's clock drifts from -150 to +150 ppm at 0.00375 ppm per cycle (234 ppm per ms), from the start of `startup_follower_50m` | every decision right at a constant delay, no status drop, CNT_SLIP equal to the wraps | 704,000 decisions with none wrong, 8 forward and 8 backward wraps, each count equal in CNT_SLIP, the command and the AFE model, status held. The partner's phase at the samples stayed within -6.4 to +0.9 codes of the aligned phase | `make test` (`clock_drift`) |
-| Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles (pairs 1 and 2 near 6.3 and 7.7 dB); phase 80: no OK within 154,096 cycles, pair 0 near 7.4 dB (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
+| Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles, every pair near 6 dB after repeated collapse restarts; phase 80: no OK within 154,096 cycles, pairs 0 and 3 near 6 dB and pairs 1 and 2 near 12 dB (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
 | The same, follower at +150 ppm with the partner arriving at channel phase 0 and 48 | OK within 300,000 symbols, then SER within 1.5 times the model at its best phase | no OK, the follower stays in SILENT with pair 0 (phase 0) or pairs 1 and 3 (phase 48) between 13.8 and 17.3 dB; the model makes 0 errors in 4,000,000 at its best phase (missed) | `make test` (`phase_follower_100m_0`, `phase_follower_100m_48`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
 | A follower at 50 m, +150 ppm, whose pair 1 samples its pulse at +0.80 UI and settled on the negated partner symbols before the polarity rule | OK within 300,000 symbols, no pair qualified while it decides anything but the partner symbols | OK at 147,624 symbols, every pair follows the partner at every rise of the status, 16,000 decisions in DATA with none wrong | `make test` (`closed_eye_sign_50m`) |
 | A follower at 0 m near full scale whose pair 3 takes sparse rail samples in TRAINING (echo above its signal) | OK within 300,000 symbols | OK at 74,290 symbols, 16,000 decisions in DATA with none wrong | `make test` (`sparse_rail_full_scale`) |
+| A leader at 0 m after a follower start, pair 1 sampling its pulse at +0.51 UI (0.426/0.611) and pair 2 at +0.42 UI | OK within 300,000 symbols | OK at 261,538 symbols after two collapse restarts (step 14 back to step 12 twice), pairs at 27.1, 34.9, 28.6 and 39.8 dB in DATA, 16,000 decisions in DATA with none wrong | `make test` (`closed_eye_restart_0m_leader`) |
+| Collapse restart of a leader's pair that fails on its signal, the other pairs good | the firing exactly FAILING or SLOW cycles into the COLLAPSE steps, the pair at its other FFE start with `A_mse` at its maximum, STATUS.STEP at COLLAPSE_STEP, the other pairs kept, no firing in software mode, with the FFE frozen, with the status OK or for the follower, and a RETRAIN in the same cycle winning | as specified, in the cycles the reference model gives (firings 2,048 cycles apart, the third meeting the RETRAIN), every checked register and coefficient as specified | `make test` (`collapse_restart`) |
 | A leader at 50 m with a pair sampling its pulse at +0.78 or +0.79 UI, where its two largest samples are nearly equal (0.430/0.396 and 0.435/0.392), AFE delay 3 and 2 | OK within 300,000 symbols | OK at 113,604 and 107,996 symbols, that pair at 31.8 and 31.1 dB in DATA, 16,000 decisions in DATA with none wrong in each | `make test` (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`) |
 | A follower at 0 m near full scale, partner at +150 ppm, whose loop winds its frequency to FREQ_LIMIT in SILENT step 1 | OK within 300,000 symbols | the windup restart starts SILENT again twice, then the loop locks at 0.0385 code per cycle (the partner needs 0.0384), OK at 127,594 symbols, 16,000 decisions in DATA with none wrong | `make test` (`windup_full_scale`) |
 | Windup restart of a follower whose frequency is held at its clamp in SILENT | exactly WINDUP_HOLD cycles after the frequency stays wound up, SILENT's first step, `I` at 0, the equalizer at its initial values, everything else kept, no restart in software mode, TRAINING or for the leader | as specified, in the cycle the reference model gives (4,096 cycles after the windup began at cycle 4,217), every checked register and coefficient as specified | `make test` (`windup_restart`) |
@@ -468,10 +475,10 @@ routing on its combinational read path.
 | The 1 ns of setup slack before placement that placement and wires need is missed by one path. The seventh `make synth` run meets 16 ns at the slow corner with +0.165 ns (+0.354 ns in the sixth, +0.250 ns in the fourth), on the timing loop's frequency update, and every other unit keeps more than 1 ns (sequencer +1.10 ns) | the path runs from the phase input's register through a net of fanout 82 that the fanout-16 buffering leaves as it is (3.97 ns), the sequencer's status rules and the timing mode into the loop's frequency update. Registering the timing mode would add a cycle between the sequencer and the loop, which the specification does not state. The earlier misses (the detector path at -1.29 ns and the gain trim at -0.28 ns) are closed, at +8 ns and +5.6 ns in unit runs. Timing it again after placement and routing needs a layout of the whole block, which has not been made |
 | The follower's timing loop responds weakly in DATA, so a step of the partner's clock from -150 to +150 ppm makes it decide wrongly from about 240 cycles after the step and drops the status 2,530 cycles after it (`clock_step_50m`, `phase_wraps` listed) | the detector gives only 14 to 19 units per code in DATA, against about 230 from the tap-term slope that the specification states, because the DFE's first tap takes up the change of the first postcursor that the Mueller-Muller term sees and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that gives a loop time constant of about 2,700 cycles, and in the 550 cycles after the step `I` moves only from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step, so the testbench is not at fault |
 | The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the weak loop response above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from pair 3, which was still converging at OK |
-| The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles, because pair 0 stays near 7.4 dB (with the schedule before the leader's canceller shifts changed it settled near 16.9 dB, below the 18 dB OK threshold). The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
+| The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles. Before the collapse restart pair 0 stayed near 7.4 dB (near 16.9 dB with the schedule before the leader's canceller shifts changed, below the 18 dB OK threshold), and with it the schedule goes back from step 14 to step 12 repeatedly and pairs 0 and 3 end near 6 dB. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
 | The start-up study has not run its whole grid with one register set. Its leader half has run with the accepted set at 18 of its 144 points, and its follower half has run in full with the accepted set | time. With the accepted set (MSE gate, 18 dB OK threshold, 8,192-cycle hold) 157 of the 192 followers at 0 and 50 m pass, and none of the 96 at 100 m, which stay in SILENT. Of the others at 0 and 50 m, 14 stay in SILENT (10 of them with the frequency at FREQ_LIMIT), 14 stall in TRAINING step 7 with pairs below the gate (4 with the frequency at FREQ_LIMIT), one stalls in step 3 and 6 enter DATA and make decision errors, at least 4 of them on a pair that decides the negated symbols (below). These figures come from the cycle model before its step timing was mended |
 | The double-precision cycle model of the start-up study (`PortBatch` in `dv/scripts/bgt_lms_model.py`) now takes the timing and gain-loop modes from the step held in the cycle, but no grid has been run with exactly this form | time. With a model that took both modes one cycle early, and then with one that took them as now and also pipelined its averages by one cycle (tried in the block and not taken, below), 76 of the 96 followers at 0 and 50 m near full scale passed in both runs, with 18 outcomes changing both ways because the shared stimulus diverges from the first step change |
-| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair can keep that pair near 6 dB, so that it does not reach OK: at 0 m after a follower start with a pair at +0.51 UI (`closed_eye_restart_0m_leader` listed), and in the start-up study in 19 of 48 leaders at 0 and 50 m, most of them with one pair near 6 dB | decision-directed acquisition from a closed eye falls into the state of least output power. The schedule now adapts the leader's cancellers at shift 10 in steps 10 and 12 and acquires the gain trim in a 64-unit step 11, which passes the two reported 50 m cases (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`) and 29 of the 48 study leaders against 16 with the earlier schedule (design review case 55). A summed FFE start (tap `P-1` at 1.25) was run in the study and left the same pairs near 6 dB in 27 of the 30 leaders that failed with both starts (see the test plan), so it is not in the design. `closed_eye_restart_0m_leader` failed with every schedule tried. In the cycle model a collapse restart of the leader's pairs (see the test plan) passes that start, 40 of the 48 study leaders at 0 and 50 m and 5 of the 24 at 100 m, against 29 and 2 without it, but the specification and the block do not have it yet |
+| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair can keep that pair near 6 dB, so that it does not reach OK. In the start-up study's cycle model this still happens in 8 of 48 leaders at 0 and 50 m with the collapse restart, against 19 without it | decision-directed acquisition from a closed eye falls into the state of least output power. The schedule adapts the leader's cancellers at shift 10 in steps 10 and 12 and acquires the gain trim in a 64-unit step 11, which passes the two reported 50 m cases (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`). A summed FFE start (tap `P-1` at 1.25) left the same pairs near 6 dB in 27 of the 30 study leaders that failed with both starts (see the test plan), so it is not in the design. The collapse restart of step 14 now starts such a pair again from its other FFE start, and `closed_eye_restart_0m_leader`, which failed with every schedule tried before, passes (see the measured results). The study figures with the rule (40 of 48 at 0 and 50 m, 5 of 24 at 100 m) come from the study runs of the test plan, and the grid has not been run again with the rule in its specified form, which acts only while the status is NOT_OK |
 | The windup restart acts in SILENT only, so a follower whose frequency winds up to FREQ_LIMIT in TRAINING step 7 stays there (one of the 96 followers at 0 and 50 m in the start-up study). The study's grid shows no gain from the rule (80 of 96 pass with and without it) | the follower's TRAINING steps do not acquire, and a maxwait restart in TRAINING keeps `I`. The study's cycle model stops a follower after 32,768 cycles in SILENT, before a restarted acquisition can qualify. With 98,304 cycles allowed, three of the four points where the rule fired pass with it and none without it (see the test plan) |
 | Three reported start-up failures did not show in the testbench: a follower at -150 ppm with a pair at +0.73 UI, a follower at -150 ppm after a leader start at 0 m, and a follower at 50 m with two pairs near +0.72 UI (`closed_eye_sign_50m_minus`, `closed_eye_restart_0m`, `closed_eye_follower_50m` pass). In each run the follower's timing loop moved the named pair off its closed eye within SILENT | the tests keep the reported settings and their first seeds, and they show one draw of the stimulus each |
 | Every APB transfer draws from the testbench's shared random source, so adding a register read to a test changes its stimulus. `closed_eye_sign_50m` shows the negated pair with seed 621 and not with 521 | one seed per test shows one draw of a stimulus-dependent start-up |
@@ -489,6 +496,6 @@ routing on its combinational read path.
 | The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
 | Synthesized area is large (2,137,178 cells in the seventh `make synth` run) | no area target is set |
-| The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the port then waits for a maxwait expiry, after the start-up target (review case 46, `phase_leader_100m_80`) |
+| The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the follower then waits for a maxwait expiry, after the start-up target (review case 46). The leader restarts such a pair by the collapse restart after SLOW cycles |
 | Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed. Writing a result variable in those functions and returning it once would make them count |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
