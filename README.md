@@ -167,7 +167,7 @@ register tests on the design with the collapse restart.
 | The same at 100 m | within 0.5 dB | -8.65 to -0.15 dB, pairs 0 and 2 at 12.5 and 14.9 dB against 21.1 dB (missed) | `make test` (`adapt_lms_100m`) |
 | Steady-state slicer SNR after a leader start-up, against the leader run of the LMS model over the same window after DATA, 0 m | within 0.5 dB | -0.16 to +0.14 dB (38.50 to 39.16 dB against 38.65 to 39.07 dB) | `make test` (`startup_snr_0m`) |
 | The same at 50 m | within 0.5 dB | -0.14 to +1.48 dB, model not settled on pair 3 (missed) | `make test` (`startup_snr_50m`) |
-| The same at 100 m | within 0.5 dB | not measured, because neither the block nor the model reaches DATA (pair 0 near 7.2 dB in both) | `make test` (`startup_snr_100m`) |
+| The same at 100 m | within 0.5 dB | not measured, because neither the block nor the model reaches DATA (the block with pairs 0 and 2 near 6 to 7 dB after repeated collapse restarts, the model with pair 0 near 7.2 dB) | `make test` (`startup_snr_100m`) |
 | PAM5 SER at 100 m, noise set for a floating-point SER of 1e-4 to 1e-3 | within 1.5 times the model | 147 errors in 320,000 decisions (4.59e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 1.11, short run | `make test` (`ser_100m`) |
 | PAM5 SER at 100 m over 10**6 symbols per pair, the same | within 1.5 times the model | 1,632 errors in 4,000,000 decisions (4.08e-4) against the model's 1,655 in 4,000,000 (4.14e-4), ratio 0.99 | `make -C dv long` (`ser_100m`) |
 | Loc_rcvr_status OK after training start, leader at 0 m | at most 300,000 symbols | 106,650 symbols, then 16,000 decisions in DATA with none wrong | `make test` (`startup_leader_0m`) |
