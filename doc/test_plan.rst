@@ -482,7 +482,10 @@ every pair that failed.
        follower reaches OK at 72,430 symbols. The leader holds pair 1 at
        +0.51 UI (0.426/0.611) near 6.0 to 7.1 dB and pair 2 at +0.42 UI near
        16.4 to 17.2 dB, with pairs 0 and 3 at 27.5 and 44.2 dB, and no OK
-       comes within 154,096 cycles of the second start
+       comes within 154,096 cycles of the second start. With the collapse
+       restart step 14 goes back to step 12 twice, and the leader reaches OK
+       at 261,538 symbols with pairs at 27.1, 34.9, 28.6 and 39.8 dB and no
+       wrong decision in DATA
    * - ``closed_eye_follower_50m``
      - follower at +150 ppm, 50 m, 87.5 LSB per level, AFE delay 2, pairs 0
        and 3 at +0.74 and +0.71 UI, pairs 1 and 2 drawn (+0.51, +0.47 UI),
@@ -521,8 +524,8 @@ Six of the nine tests showed the reported failure on the design before the
 polarity rule, the paused good run, the windup restart and the leader's
 schedule change. With them ``closed_eye_sign_50m``,
 ``sparse_rail_full_scale``, ``windup_full_scale``, ``closed_eye_leader_50m``
-and ``closed_eye_leader_50m_afe2`` pass, and ``closed_eye_restart_0m_leader``
-is listed in ``known_failures.txt``. Two of them needed another stimulus seed
+and ``closed_eye_leader_50m_afe2`` pass, and with the collapse restart
+``closed_eye_restart_0m_leader`` passes as well. Two of them needed another stimulus seed
 than the first one tried (621 instead of 521, 628 instead of 528), and the
 table gives what the first seed showed. In the three that pass, the follower's
 loop moved the named pair away from its closed eye within the first steps of
@@ -794,8 +797,8 @@ The model differs from the block in these points:
   difference with the one IDLE at the start of each run.
 * The stimulus comes from NumPy's generator, so a start-up of the model
   follows the same statistics as the testbench but not its symbols and noise.
-* The model applies the collapse restart of the leader (see `Collapse restart
-  of the leader`_), which the block does not have.
+* The model's collapse restart of the leader (see `Collapse restart of the
+  leader`_) does not look at FREEZE, which the study never sets.
 
 You run the study with ``make -C dv study``. It generates the channels of
 0, 50 and 100 m for channel seeds 1 to 3 (``bgt_channel.py --seed``) and their
@@ -1755,7 +1758,8 @@ and tap ``P+1`` at -0.25, which moves the pair's cursor half a symbol later
 and opens the eye of a pulse whose two largest samples are nearly equal. Each
 restart toggles the start, and every pair returns to the first start when
 the averages of the whole port restart. The rule is the model's default, and
-the block does not have it yet. You turn it off with ``--register
+the block and the reference model have it as the specification states it,
+with COLLAPSE set in step 14 of the reset schedule. You turn it off with ``--register
 collapse_hold=0 --register collapse_slow_hold=0``.
 
 .. list-table:: Study registers of the collapse restart
@@ -1951,11 +1955,13 @@ Register, reset and rule tests
    * - ``reg_map``
      - reset value and access type of every register, fields that read as
        zero, every unmapped address refused, partial strobes, back-to-back and
-       waited transfers
+       waited transfers, and FFE_MAIN_INIT, FFE_ALT_PRE_INIT and
+       FFE_ALT_POST_INIT written at and beyond both ends of the FFE range
    * - ``reg_header``
      - offsets, fields and reset values taken from ``include/bgt_regs.h`` (the
        header is compiled as C99 and evaluated by ``bgt_regs_table.py``) and
-       checked over APB
+       checked over APB. The header must also give a field macro for
+       STEP_CTRL.COLLAPSE and for both holds of COLLAPSE_HOLD
    * - ``counter_events``
      - every new counter driven by its own event and read, a clear meeting an
        event in one cycle
@@ -2031,6 +2037,34 @@ Register, reset and rule tests
        MAXWAIT expires in W. The echo and NEXT coefficients must keep their
        loaded values, the FFE, DFE and gain trim must be reinitialized, and
        CNT_MAXWAIT and STICKY.MAXWAIT must show one expiry
+   * - ``collapse_restart``
+     - a leader in TRAINING with the PAM5 slicer forced, MSE_SHIFT 6 and
+       steps that adapt nothing: step 8 for 512 cycles, then steps 9 and 10
+       (LAST) with COLLAPSE. COLLAPSE_STEP is 10, FAILING 2,048,
+       FFE_ALT_PRE_INIT 0.6875 and FFE_ALT_POST_INIT -0.1875. Three pairs
+       carry the LEVELS signal at unity gain and are good from step 9 on. The
+       fourth, drawn from the seed, carries zeros, so it fails on ``A_sig``
+       whatever its FFE start. Markers below the used LSB are loaded into FFE
+       taps 0, ``P-1`` and ``P+1``, DFE tap 0 and the gain trim of every pair.
+       The rule must fire for that pair alone exactly FAILING cycles after
+       step 9 starts, STATUS.STEP must read 9 up to that cycle and 10 after
+       it, and the pair must read the second start (``P-1`` and ``P+1`` at
+       the two registers, the main tap at FFE_MAIN_INIT, the other FFE and
+       DFE taps 0, the gain trim at GAIN_INIT) while the other pairs keep
+       their markers. With SLOW at 2,048 and FAILING at 65,535 the second
+       firing comes 2,048 cycles later, MSE of the pair must read below its
+       maximum in the cycle before it and the maximum in the cycle after it,
+       and the pair must be back at the first start. COLLAPSE_START must
+       show the start bits after each firing. The rule must not fire in
+       2,560 cycles of software mode, nor in 2,560 cycles with FREEZE.FFE
+       set, and every marker must still read back after them. A RETRAIN
+       write that completes in the cycle before the third firing must win,
+       with STATUS.STEP at the leader's first TRAINING step, COLLAPSE_START 0
+       and the pair at the first start. The silent pair then takes the LEVELS
+       signal, the status goes OK in step 9 with OK_HOLD 256, and
+       MSE_OK_PAM5 is written to 0 so that no pair is good and none is
+       failing. The rule must not fire in the next 2,560 cycles, and the
+       status must stay OK. Last, a follower in step 9 must not fire
    * - ``holdoff_pause``
      - the same link with every unit frozen, OK_HOLD 1024 and a RETRAIN, then
        four isolated rail samples on pair 2 during the hold. The good run

@@ -210,8 +210,15 @@ class bgt_ref_model extends bgt_ref_datapath;
       ADDR_RETRAIN:      return 0;
       ADDR_TIMING_PHASE: return unsigned'(int'(timing.phase_acc));
       ADDR_TIMING_FREQ:  return unsigned'(int'(timing.freq));
+      ADDR_COLLAPSE_START: return collapse_start_bits();
       default:           return regs.word(offset);
     endcase
+  endfunction
+
+  function int unsigned collapse_start_bits();
+    int unsigned bits = 0;
+    foreach (seq.alt[pair]) bits |= (seq.alt[pair] ? 32'd1 : 32'd0) << pair;
+    return bits;
   endfunction
 
   function int unsigned status_word();
@@ -389,6 +396,8 @@ class bgt_ref_model extends bgt_ref_datapath;
     int freeze = regs.freeze_units();
     int ffe_main = regs.signed_field(ADDR_FFE_MAIN_INIT, 0, FFE_COEF_W);
     int gain = int'(regs.field(ADDR_GAIN_INIT, 0, GAIN_COEF_W));
+    int ffe_pre = regs.signed_field(ADDR_FFE_ALT_PRE_INIT, 0, FFE_COEF_W);
+    int ffe_post = regs.signed_field(ADDR_FFE_ALT_POST_INIT, 0, FFE_COEF_W);
     bit compensate = agc.compensate && !has_unit(freeze, ADAPT_GAIN);
 
     adapt_step_word = seq.adapt_shifts;
@@ -400,7 +409,14 @@ class bgt_ref_model extends bgt_ref_datapath;
       adapt_pair(pair, n, seq.adapt_units[pair], seq.adapt_residual,
                  compensate && compensation_clamped);
       if (compensate) gain_coef[pair] = compensated;
-      reinit_pair(pair, seq.reinit_units | seq.negated_units[pair], ffe_main, gain);
+
+      // Take the second start where the pair's start bit is set after this cycle
+      if (seq.alt[pair]) begin
+        reinit_pair(pair, seq.reinit_units | seq.pair_units[pair], ffe_main, gain, ffe_pre,
+                    ffe_post);
+      end else begin
+        reinit_pair(pair, seq.reinit_units | seq.pair_units[pair], ffe_main, gain);
+      end
     end
     apply_loads(cycle + 1);
   endfunction

@@ -9,7 +9,7 @@ package bgt_tests_pkg;
   localparam real CANCEL_TARGET_DB = 45.0;
 
   // Identifier and register offsets of the current map
-  localparam int unsigned BLOCK_ID = 32'h4247_5402;
+  localparam int unsigned BLOCK_ID = 32'h4247_5403;
   localparam int ADDR_FFE_MAIN_INIT = 'h034;
   localparam int ADDR_GAIN_INIT = 'h038;
   localparam int ADDR_RETRAIN = 'h03C;
@@ -47,6 +47,11 @@ package bgt_tests_pkg;
   localparam int ADDR_SIGNAL_TRAINING = 'h174;
   localparam int ADDR_FAR_END_LEVEL = 'h178;
   localparam int ADDR_MSE_GATE = 'h17C;
+  localparam int ADDR_COLLAPSE_HOLD = 'h180;
+  localparam int ADDR_COLLAPSE_STEP = 'h184;
+  localparam int ADDR_FFE_ALT_PRE_INIT = 'h188;
+  localparam int ADDR_FFE_ALT_POST_INIT = 'h18C;
+  localparam int ADDR_COLLAPSE_START = 'h190;
   localparam int ADDR_STEP_CTRL = 'h200;
   localparam int ADDR_STEP_SHIFT = 'h204;
 
@@ -915,6 +920,7 @@ package bgt_tests_pkg;
   `include "bgt_tests_trace.svh"
   `include "bgt_tests_gate.svh"
   `include "bgt_tests_polarity.svh"
+  `include "bgt_tests_collapse.svh"
 
   // Role and phase of a 100 m phase test, from its name. Verilator copies a
   // test task into the test coroutine at every call, so the 16 phase tests
@@ -1051,6 +1057,7 @@ package bgt_tests_pkg;
           "gate_change":
       test_gate(env, name);
       "polarity_negated", "holdoff_pause": test_polarity(env, name);
+      "collapse_restart": test_collapse_restart(env);
       default: begin
         if (reported_setting(name, reported)) test_reported_start(env, name);
         else if (phase_test_name(name, leader, phase)) test_phase_startup(env, leader, phase);
