@@ -1939,6 +1939,37 @@ decisions of these steps do not yet follow the partner, so this start choice
 was not run on the grid. A schedule change that keeps the taps beside the
 main tap from forming a difference filter was not run either.
 
+The runs above used the first text of the rule. The specified rule also
+needs the status NOT_OK, counts only the pairs in STATUS_PAIRS and keeps the
+firing pair's failing run, and the cycle model now has that form. It was run
+on the 48 leaders at 0 and 50 m in two batches of 24 (``--roles leader
+--lengths 0,50 --phases 4 --batch 24 --jobs 2``), on the 24 leaders at 100 m
+in one batch (``--lengths 100 --batch 24 --jobs 1``) and on the reported point
+alone.
+
+.. list-table:: Leaders with the specified rule
+   :header-rows: 1
+
+   * - Start-ups
+     - Passing
+     - Without the rule
+   * - 0 and 50 m
+     - 37 of 48
+     - 29 of 48
+   * - 100 m
+     - 5 of 24
+     - 2 of 24
+   * - reported point
+     - OK at 261,470 symbols
+     - fails
+
+The same 48 start-ups run with a copy of the model whose rule did not need
+the status NOT_OK gave the same 37 passes with the same OK times, so the
+three fewer passes than in the table above come from the different batches,
+whose points share one random stream, and not from the status condition. Of
+the 11 failures, 9 are 50 m nominal start-ups and one is a 50 m start-up near
+full scale that enters DATA with 8 wrong decisions on pair 2.
+
 The follower grid was not run again, because the rule acts only in the
 leader's TRAINING. Four followers at 0 and 50 m, one batch each (0 m nominal
 at +150 ppm, 50 m near full scale at -150 ppm, 50 m nominal at +150 ppm and

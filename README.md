@@ -20,7 +20,7 @@ still stall in TRAINING for some stimuli, a step of the partner's clock in DATA
 loses lock, and a pair whose arrival phase puts two nearly equal samples at its
 pulse peak can stay near 6 dB. The collapse restart starts such a pair of the
 leader again from its other FFE start, which passes the leader at 0 m after a
-follower start, but in the start-up study's cycle model 8 of 48 leaders at 0
+follower start, but in the start-up study's cycle model 11 of 48 leaders at 0
 and 50 m still do not start up, and neither role starts up at 100 m (see
 [Known issues](#known-issues)). A follower whose frequency stays
 near its limit in SILENT starts its acquisition again, so the follower near
@@ -478,7 +478,7 @@ routing on its combinational read path.
 | The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles. Before the collapse restart pair 0 stayed near 7.4 dB (near 16.9 dB with the schedule before the leader's canceller shifts changed, below the 18 dB OK threshold), and with it the schedule goes back from step 14 to step 12 repeatedly and pairs 0 and 3 end near 6 dB. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
 | The start-up study has not run its whole grid with one register set. Its leader half has run with the accepted set at 18 of its 144 points, and its follower half has run in full with the accepted set | time. With the accepted set (MSE gate, 18 dB OK threshold, 8,192-cycle hold) 157 of the 192 followers at 0 and 50 m pass, and none of the 96 at 100 m, which stay in SILENT. Of the others at 0 and 50 m, 14 stay in SILENT (10 of them with the frequency at FREQ_LIMIT), 14 stall in TRAINING step 7 with pairs below the gate (4 with the frequency at FREQ_LIMIT), one stalls in step 3 and 6 enter DATA and make decision errors, at least 4 of them on a pair that decides the negated symbols (below). These figures come from the cycle model before its step timing was mended |
 | The double-precision cycle model of the start-up study (`PortBatch` in `dv/scripts/bgt_lms_model.py`) now takes the timing and gain-loop modes from the step held in the cycle, but no grid has been run with exactly this form | time. With a model that took both modes one cycle early, and then with one that took them as now and also pipelined its averages by one cycle (tried in the block and not taken, below), 76 of the 96 followers at 0 and 50 m near full scale passed in both runs, with 18 outcomes changing both ways because the shared stimulus diverges from the first step change |
-| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair can keep that pair near 6 dB, so that it does not reach OK. In the start-up study's cycle model this still happens in 8 of 48 leaders at 0 and 50 m with the collapse restart, against 19 without it | decision-directed acquisition from a closed eye falls into the state of least output power. The schedule adapts the leader's cancellers at shift 10 in steps 10 and 12 and acquires the gain trim in a 64-unit step 11, which passes the two reported 50 m cases (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`). A summed FFE start (tap `P-1` at 1.25) left the same pairs near 6 dB in 27 of the 30 study leaders that failed with both starts (see the test plan), so it is not in the design. The collapse restart of step 14 now starts such a pair again from its other FFE start, and `closed_eye_restart_0m_leader`, which failed with every schedule tried before, passes (see the measured results). The study figures with the rule (40 of 48 at 0 and 50 m, 5 of 24 at 100 m) come from the study runs of the test plan, and the grid has not been run again with the rule in its specified form, which acts only while the status is NOT_OK |
+| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair can keep that pair near 6 dB, so that it does not reach OK. In the start-up study's cycle model this still happens in 11 of 48 leaders at 0 and 50 m with the collapse restart, against 19 without it | decision-directed acquisition from a closed eye falls into the state of least output power. The schedule adapts the leader's cancellers at shift 10 in steps 10 and 12 and acquires the gain trim in a 64-unit step 11, which passes the two reported 50 m cases (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`). A summed FFE start (tap `P-1` at 1.25) left the same pairs near 6 dB in 27 of the 30 study leaders that failed with both starts (see the test plan), so it is not in the design. The collapse restart of step 14 now starts such a pair again from its other FFE start, and `closed_eye_restart_0m_leader`, which failed with every schedule tried before, passes (see the measured results). With the rule in its specified form the study passes 37 of the 48 leaders at 0 and 50 m (29 without it) and 5 of the 24 at 100 m (2 without it), and the reported start at 261,470 symbols (see the test plan) |
 | The windup restart acts in SILENT only, so a follower whose frequency winds up to FREQ_LIMIT in TRAINING step 7 stays there (one of the 96 followers at 0 and 50 m in the start-up study). The study's grid shows no gain from the rule (80 of 96 pass with and without it) | the follower's TRAINING steps do not acquire, and a maxwait restart in TRAINING keeps `I`. The study's cycle model stops a follower after 32,768 cycles in SILENT, before a restarted acquisition can qualify. With 98,304 cycles allowed, three of the four points where the rule fired pass with it and none without it (see the test plan) |
 | Three reported start-up failures did not show in the testbench: a follower at -150 ppm with a pair at +0.73 UI, a follower at -150 ppm after a leader start at 0 m, and a follower at 50 m with two pairs near +0.72 UI (`closed_eye_sign_50m_minus`, `closed_eye_restart_0m`, `closed_eye_follower_50m` pass). In each run the follower's timing loop moved the named pair off its closed eye within SILENT | the tests keep the reported settings and their first seeds, and they show one draw of the stimulus each |
 | Every APB transfer draws from the testbench's shared random source, so adding a register read to a test changes its stimulus. `closed_eye_sign_50m` shows the negated pair with seed 621 and not with 521 | one seed per test shows one draw of a stimulus-dependent start-up |
