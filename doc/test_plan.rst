@@ -1967,8 +1967,9 @@ The same 48 start-ups run with a copy of the model whose rule did not need
 the status NOT_OK gave the same 37 passes with the same OK times, so the
 three fewer passes than in the table above come from the different batches,
 whose points share one random stream, and not from the status condition. Of
-the 11 failures, 9 are 50 m nominal start-ups and one is a 50 m start-up near
-full scale that enters DATA with 8 wrong decisions on pair 2.
+the 11 failures, 9 are 50 m nominal start-ups, one is at 0 m nominal (channel
+seed 3, phase 64) and one is a 50 m start-up near full scale that enters DATA
+with 8 wrong decisions on pair 2.
 
 The follower grid was not run again, because the rule acts only in the
 leader's TRAINING. Four followers at 0 and 50 m, one batch each (0 m nominal
