@@ -31,6 +31,7 @@ module bgt_apb_regs
     input pair_events_t [NUM_PAIRS-1:0] pair_reg_events,
     input logic [NUM_PAIRS-1:0][COEF_SLOTS-1:0][COEF_DATA_W-1:0] pair_reg_coef_rdata,
     output port_config_t reg_top_port_config,
+    output slicer_mode_e reg_top_slicer_mode_next,
     output pair_config_t [NUM_PAIRS-1:0] reg_pair_config,
     output coef_req_t reg_pair_coef_req,
     output coef_init_t reg_pair_coef_init,
@@ -123,21 +124,22 @@ module bgt_apb_regs
 
   // Configuration registers
   bgt_regs_config u_config (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .apb_cfg_select     (reg_select),
-      .apb_cfg_write      (write_ok),
-      .apb_cfg_wdata      (pwdata),
-      .cfg_apb_rdata      (cfg_apb_rdata),
-      .reg_top_port_config(reg_top_port_config),
-      .reg_pair_config    (reg_pair_config),
-      .reg_pair_coef_init (reg_pair_coef_init),
-      .reg_seq_config     (reg_seq_config),
-      .reg_tr_config      (reg_tr_config),
-      .reg_agc_config     (reg_agc_config),
-      .reg_seq_retrain    (reg_seq_retrain),
-      .reg_tr_phase_load  (reg_tr_phase_load),
-      .reg_agc_gain_load  (reg_agc_gain_load)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_cfg_select          (reg_select),
+      .apb_cfg_write           (write_ok),
+      .apb_cfg_wdata           (pwdata),
+      .cfg_apb_rdata           (cfg_apb_rdata),
+      .reg_top_port_config     (reg_top_port_config),
+      .reg_top_slicer_mode_next(reg_top_slicer_mode_next),
+      .reg_pair_config         (reg_pair_config),
+      .reg_pair_coef_init      (reg_pair_coef_init),
+      .reg_seq_config          (reg_seq_config),
+      .reg_tr_config           (reg_tr_config),
+      .reg_agc_config          (reg_agc_config),
+      .reg_seq_retrain         (reg_seq_retrain),
+      .reg_tr_phase_load       (reg_tr_phase_load),
+      .reg_agc_gain_load       (reg_agc_gain_load)
   );
 
   // Schedule table

@@ -11,6 +11,7 @@ module bgt_regs_config
     input  reg_word_t                      apb_cfg_wdata,
     output reg_word_t                      cfg_apb_rdata,
     output port_config_t                   reg_top_port_config,
+    output slicer_mode_e                   reg_top_slicer_mode_next,
     output pair_config_t   [NUM_PAIRS-1:0] reg_pair_config,
     output coef_init_t                     reg_pair_coef_init,
     output seq_config_t                    reg_seq_config,
@@ -63,6 +64,7 @@ module bgt_regs_config
   logic signed [FFE_COEF_W-1:0] ffe_main_written;
   logic [GAIN_COEF_W-1:0] gain_init_written;
   logic afe_written_s1;
+  logic [$bits(slicer_mode_e)-1:0] slicer_mode_written;
 
   // Store a delay above the maximum as the maximum
   always_comb begin
@@ -202,6 +204,12 @@ module bgt_regs_config
 
   assign reg_tr_phase_load = afe_written_s1;
   assign reg_agc_gain_load = afe_written_s1;
+
+  // Give the slicer mode of the next cycle
+  assign slicer_mode_written = apb_cfg_wdata[CTRL_MODE_LSB+:$bits(slicer_mode_e)] &
+      CTRL_BITS[CTRL_MODE_LSB+:$bits(slicer_mode_e)];
+  assign reg_top_slicer_mode_next = (apb_cfg_write && (apb_cfg_select == SEL_CTRL)) ?
+      slicer_mode_e'(slicer_mode_written) : reg_top_port_config.slicer_mode;
 
   // Port and pair settings
   assign reg_top_port_config.shaper_main = shaper_word[SHAPER_MAIN_LSB+:SHAPER_MAIN_W];

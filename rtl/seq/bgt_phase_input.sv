@@ -8,6 +8,7 @@ module bgt_phase_input
     input  logic   [PHASE_CODE_W-1:0] ctl_seq_phase,
     input  logic                      ctl_seq_role,
     output phase_e                    seq_phase,
+    output phase_e                    seq_phase_next,
     output role_e                     seq_role,
     output logic                      seq_reg_illegal
 );
@@ -22,11 +23,13 @@ module bgt_phase_input
   assign role_load   = (seq_phase == PHASE_IDLE);
 
   // Hold the last legal phase
+  assign seq_phase_next = phase_legal ? phase_e'(ctl_seq_phase[$bits(phase_e)-1:0]) : seq_phase;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_phase <= PHASE_IDLE;
-    end else if (phase_legal) begin
-      seq_phase <= phase_e'(ctl_seq_phase[$bits(phase_e)-1:0]);
+    end else begin
+      seq_phase <= seq_phase_next;
     end
   end
 

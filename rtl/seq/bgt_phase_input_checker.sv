@@ -8,6 +8,7 @@ module bgt_phase_input_checker
     input logic   [PHASE_CODE_W-1:0] ctl_seq_phase,
     input logic                      ctl_seq_role,
     input phase_e                    seq_phase,
+    input phase_e                    seq_phase_next,
     input role_e                     seq_role,
     input logic                      seq_reg_illegal
 );
@@ -38,6 +39,10 @@ module bgt_phase_input_checker
   a_role_follows :
   assert property (seq_phase == PHASE_IDLE |=> seq_role == $past(ctl_seq_role));
 
+  // Announce the phase of the next cycle
+  a_phase_next :
+  assert property (1'b1 |=> seq_phase == $past(seq_phase_next));
+
 endmodule
 
 bind bgt_phase_input bgt_phase_input_checker u_phase_input_checker (
@@ -46,6 +51,7 @@ bind bgt_phase_input bgt_phase_input_checker u_phase_input_checker (
     .ctl_seq_phase  (ctl_seq_phase),
     .ctl_seq_role   (ctl_seq_role),
     .seq_phase      (seq_phase),
+    .seq_phase_next (seq_phase_next),
     .seq_role       (seq_role),
     .seq_reg_illegal(seq_reg_illegal)
 );
