@@ -33,11 +33,17 @@ module bgt_top
   logic rst_sync_n;
   logic rst_ready_n;
   phase_e phs_seq_phase;
+  phase_e phs_top_phase_next;
   role_e phs_seq_role;
   logic phs_reg_illegal;
-  logic top_dfe_training;
+  logic top_training_next;
+  logic top_seq_training;
+  logic top_tr_training;
+  logic [NUM_PAIRS-1:0] top_pair_training;
+  logic reg_slicer_mode_unused;
 
   port_config_t reg_top_port_config;
+  slicer_mode_e reg_top_slicer_mode_next;
   pair_config_t [NUM_PAIRS-1:0] reg_pair_config;
   coef_req_t reg_pair_coef_req;
   logic [NUM_PAIRS-1:0] reg_pair_coef_select;
@@ -108,19 +114,59 @@ module bgt_top
       .ctl_seq_phase  (ctl_dsp_phase),
       .ctl_seq_role   (ctl_dsp_role),
       .seq_phase      (phs_seq_phase),
+      .seq_phase_next (phs_top_phase_next),
       .seq_role       (phs_seq_role),
       .seq_reg_illegal(phs_reg_illegal)
   );
 
-  // Resolve the slicer symbol set
+  // Resolve the slicer symbol set a cycle ahead
+  // The set is decoded from the next phase and CTRL.SLICER_MODE and
+  // registered, because the decode of the held values was a gate that drove
+  // the sequencer, the timing loop and every pair and missed setup.
   always_comb begin
-    case (reg_top_port_config.slicer_mode)
-      SLICER_TRAINING: top_dfe_training = 1'b1;
-      SLICER_PAM5: top_dfe_training = 1'b0;
+    case (reg_top_slicer_mode_next)
+      SLICER_TRAINING: top_training_next = 1'b1;
+      SLICER_PAM5: top_training_next = 1'b0;
       default:
-      top_dfe_training = (phs_seq_phase == PHASE_SILENT) || (phs_seq_phase == PHASE_TRAINING);
+      top_training_next = (phs_top_phase_next == PHASE_SILENT) ||
+          (phs_top_phase_next == PHASE_TRAINING);
     endcase
   end
+
+  // Hold a copy of the set for each consumer
+  // The copies are kept, so that synthesis does not merge them back into one
+  // flop of high fanout. Reset gives the PAM5 set of IDLE.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      top_seq_training <= 1'b0;
+    end else begin
+      top_seq_training <= top_training_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      top_tr_training <= 1'b0;
+    end else begin
+      top_tr_training <= top_training_next;
+    end
+  end
+
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_training
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        top_pair_training[pair] <= 1'b0;
+      end else begin
+        top_pair_training[pair] <= top_training_next;
+      end
+    end
+  end
+
+  // Read the held slicer mode only in the checker
+  assign reg_slicer_mode_unused = ^reg_top_port_config.slicer_mode;
 
   // Collect the port-level events
   assign top_reg_events.slip_forward  = tr_reg_slip_forward;
@@ -134,43 +180,44 @@ module bgt_top
 
   // Decode the APB registers
   bgt_apb_regs u_apb_regs (
-      .clk                    (clk),
-      .rst_n                  (rst_sync_n),
-      .rst_ready_n            (rst_ready_n),
-      .psel                   (psel),
-      .penable                (penable),
-      .pwrite                 (pwrite),
-      .paddr                  (paddr),
-      .pwdata                 (pwdata),
-      .pstrb                  (pstrb),
-      .pprot                  (pprot),
-      .prdata                 (prdata),
-      .pready                 (pready),
-      .pslverr                (pslverr),
-      .phs_reg_phase          (phs_seq_phase),
-      .phs_reg_role           (phs_seq_role),
-      .phs_reg_illegal        (phs_reg_illegal),
-      .seq_reg_loc_rcvr_status(seq_ctl_loc_rcvr_status),
-      .seq_reg_status         (seq_reg_status),
-      .seq_reg_average        (seq_reg_average),
-      .tr_reg_phase_cmd       (tr_top_phase),
-      .tr_reg_phase           (tr_reg_phase),
-      .tr_reg_freq            (tr_reg_freq),
-      .agc_reg_gain           (agc_top_gain),
-      .top_reg_events         (top_reg_events),
-      .pair_reg_events        (pair_reg_events),
-      .pair_reg_coef_rdata    (pair_reg_coef_rdata),
-      .reg_top_port_config    (reg_top_port_config),
-      .reg_pair_config        (reg_pair_config),
-      .reg_pair_coef_req      (reg_pair_coef_req),
-      .reg_pair_coef_init     (reg_pair_coef_init),
-      .reg_seq_config         (reg_seq_config),
-      .reg_seq_sched          (reg_seq_sched),
-      .reg_tr_config          (reg_tr_config),
-      .reg_agc_config         (reg_agc_config),
-      .reg_seq_retrain        (reg_seq_retrain),
-      .reg_tr_phase_load      (reg_tr_phase_load),
-      .reg_agc_gain_load      (reg_agc_gain_load)
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .rst_ready_n             (rst_ready_n),
+      .psel                    (psel),
+      .penable                 (penable),
+      .pwrite                  (pwrite),
+      .paddr                   (paddr),
+      .pwdata                  (pwdata),
+      .pstrb                   (pstrb),
+      .pprot                   (pprot),
+      .prdata                  (prdata),
+      .pready                  (pready),
+      .pslverr                 (pslverr),
+      .phs_reg_phase           (phs_seq_phase),
+      .phs_reg_role            (phs_seq_role),
+      .phs_reg_illegal         (phs_reg_illegal),
+      .seq_reg_loc_rcvr_status (seq_ctl_loc_rcvr_status),
+      .seq_reg_status          (seq_reg_status),
+      .seq_reg_average         (seq_reg_average),
+      .tr_reg_phase_cmd        (tr_top_phase),
+      .tr_reg_phase            (tr_reg_phase),
+      .tr_reg_freq             (tr_reg_freq),
+      .agc_reg_gain            (agc_top_gain),
+      .top_reg_events          (top_reg_events),
+      .pair_reg_events         (pair_reg_events),
+      .pair_reg_coef_rdata     (pair_reg_coef_rdata),
+      .reg_top_port_config     (reg_top_port_config),
+      .reg_top_slicer_mode_next(reg_top_slicer_mode_next),
+      .reg_pair_config         (reg_pair_config),
+      .reg_pair_coef_req       (reg_pair_coef_req),
+      .reg_pair_coef_init      (reg_pair_coef_init),
+      .reg_seq_config          (reg_seq_config),
+      .reg_seq_sched           (reg_seq_sched),
+      .reg_tr_config           (reg_tr_config),
+      .reg_agc_config          (reg_agc_config),
+      .reg_seq_retrain         (reg_seq_retrain),
+      .reg_tr_phase_load       (reg_tr_phase_load),
+      .reg_agc_gain_load       (reg_agc_gain_load)
   );
 
   // Run the start-up schedule
@@ -179,7 +226,7 @@ module bgt_top
       .rst_n                  (rst_sync_n),
       .phs_seq_phase          (phs_seq_phase),
       .phs_seq_role           (phs_seq_role),
-      .top_seq_training       (top_dfe_training),
+      .top_seq_training       (top_seq_training),
       .pair_seq_error         (pair_seq_error),
       .pair_seq_residual      (pair_seq_residual),
       .pair_seq_decision      (pair_seq_decision),
@@ -218,7 +265,7 @@ module bgt_top
       .pair_tr_first_tap     (pair_tr_first_tap),
       .pair_tr_precursor_tap (pair_tr_precursor_tap),
       .pair_tr_postcursor_tap(pair_tr_postcursor_tap),
-      .top_tr_training       (top_dfe_training),
+      .top_tr_training       (top_tr_training),
       .seq_tr_mode           (seq_tr_mode),
       .seq_tr_reinit         (seq_tr_reinit),
       .seq_tr_windup_clear   (seq_tr_windup_clear),
@@ -275,7 +322,7 @@ module bgt_top
         .reg_txh_shaper_main   (reg_top_port_config.shaper_main),
         .reg_txh_shaper_post   (reg_top_port_config.shaper_post),
         .reg_pair_config       (reg_pair_config[pair]),
-        .top_dfe_training      (top_dfe_training),
+        .top_dfe_training      (top_pair_training[pair]),
         .reg_pair_coef_req     (reg_pair_coef_req),
         .reg_pair_coef_select  (reg_pair_coef_select[pair]),
         .reg_pair_coef_init    (reg_pair_coef_init),

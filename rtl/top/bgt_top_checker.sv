@@ -26,7 +26,11 @@ module bgt_top_checker
     input logic       [ ADAPT_UNITS-1:0]                        reg_seq_freeze,
     input gain_step_t                                           agc_pair_gain_step,
     input gain_step_t                                           top_pair_gain_step,
-    input logic                                                 top_dfe_training
+    input phase_e                                               phs_seq_phase,
+    input slicer_mode_e                                         reg_slicer_mode,
+    input logic                                                 top_seq_training,
+    input logic                                                 top_tr_training,
+    input logic       [   NUM_PAIRS-1:0]                        top_pair_training
 );
 
   localparam int WORD_LSB = 2;
@@ -46,6 +50,8 @@ module bgt_top_checker
   logic                                      mode_follows_phase;
   logic                                      phase_trains;
   logic                                      training_expected;
+  logic                                      training_decoded;
+  logic         [             NUM_PAIRS+1:0] training_copies;
   logic                                      outputs_quiet;
   int                                        reset_edges;
 
@@ -92,6 +98,18 @@ module bgt_top_checker
   assign phase_trains = (phase_held == PHASE_SILENT) || (phase_held == PHASE_TRAINING);
   assign training_expected = (mode_held == SLICER_TRAINING) || (mode_follows_phase && phase_trains);
 
+  // Decode the set from the held phase and CTRL.SLICER_MODE
+  always_comb begin
+    case (reg_slicer_mode)
+      SLICER_TRAINING: training_decoded = 1'b1;
+      SLICER_PAM5: training_decoded = 1'b0;
+      default:
+      training_decoded = (phs_seq_phase == PHASE_SILENT) || (phs_seq_phase == PHASE_TRAINING);
+    endcase
+  end
+
+  assign training_copies = {top_pair_training, top_tr_training, top_seq_training};
+
   default clocking @(posedge clk);
   endclocking
 
@@ -136,7 +154,13 @@ module bgt_top_checker
 
   // Select the slicer set from the port phase and CTRL
   a_training_select :
-  assert property (disable iff (!rst_sync_n) edge_seen |-> top_dfe_training == training_expected);
+  assert property (disable iff (!rst_sync_n)
+                   edge_seen |-> training_copies == {(NUM_PAIRS + 2) {training_expected}});
+
+  // Match every registered copy to the decode of the held values
+  a_training_registered :
+  assert property (disable iff (!rst_sync_n)
+                   training_copies == {(NUM_PAIRS + 2) {training_decoded}});
 
 endmodule
 
@@ -164,5 +188,9 @@ bind bgt_top bgt_top_checker u_top_checker (
     .reg_seq_freeze         (reg_seq_config.freeze),
     .agc_pair_gain_step     (agc_pair_gain_step),
     .top_pair_gain_step     (top_pair_gain_step),
-    .top_dfe_training       (top_dfe_training)
+    .phs_seq_phase          (phs_seq_phase),
+    .reg_slicer_mode        (reg_top_port_config.slicer_mode),
+    .top_seq_training       (top_seq_training),
+    .top_tr_training        (top_tr_training),
+    .top_pair_training      (top_pair_training)
 );
