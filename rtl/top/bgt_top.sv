@@ -120,9 +120,10 @@ module bgt_top
   );
 
   // Resolve the slicer symbol set a cycle ahead
-  // The set is decoded from the next phase and CTRL.SLICER_MODE and
-  // registered, because the decode of the held values was a gate that drove
-  // the sequencer, the timing loop and every pair and missed setup.
+  // The set is decoded from the next phase and the next CTRL.SLICER_MODE and
+  // registered, to keep a decode gate that drives the sequencer, the timing
+  // loop and every pair off the phase flop's paths. The registered set equals
+  // the decode of the held values in every cycle.
   always_comb begin
     case (reg_top_slicer_mode_next)
       SLICER_TRAINING: top_training_next = 1'b1;
