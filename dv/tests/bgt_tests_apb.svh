@@ -24,7 +24,7 @@
 
   localparam int APB_SEQUENCE_STEPS = 240;
   localparam int APB_RESET_ROUNDS = 15;
-  localparam int APB_HOLES[8] = '{'h01C, 'h0AC, 'h11C, 'h118, 'h154, 'h180, 'h300, 'hFFC};
+  localparam int APB_HOLES[8] = '{'h01C, 'h0AC, 'h11C, 'h118, 'h154, 'h194, 'h300, 'hFFC};
 
   // Register groups by offset: configuration and coefficients, counters and adaptation,
   // averages, timing and sequencer, schedule
