@@ -138,7 +138,8 @@ coefficient reads.
      - echo and NEXT adapting from the residual with the partner silent at 0 m,
        from zero coefficients, against the 45 dB target
    * - ``adapt_residual_weak``
-     - echo and NEXT adapting from the residual on the 0.65 level rms line
+     - echo and NEXT adapting from the residual, echo of 0.65 level rms at
+       the FFE output
        echo of `Weak echoes`_, from zero coefficients, with negative output
        shifts and the step shifts lowered by them, against the 45 dB target
    * - ``adapt_freeze``
@@ -621,10 +622,10 @@ throughout.
      - -3 or -2, -4
    * - ``cancel_adapt``
      - 536
-     - echo 0.65 on the line
+     - echo 0.4875 on the line, 0.65 at the FFE output
      - 87.94
-     - 0.871 to 0.873
-     - -3, -4
+     - 0.65 to 0.68 with the NEXT
+     - -3 or -4, -4
 
 ``echo_cancel_weak`` runs ``cancel_weak_1``, ``cancel_weak_2`` and
 ``cancel_floor`` with FREEZE.GLOBAL set before the loads, and
@@ -636,9 +637,11 @@ which is how the sweep below was run.
 coefficients and adapts both from the residual (ADAPT_CTRL 0x8000_0103) at
 step shifts 7, 9 and 10 for 6,000, 8,000 and 14,000 cycles. Each step is
 lowered by ``-S`` of its unit, as the specification requires for a shift below
-0, so the echo runs at 4, 6 and 7 and the NEXT at 3, 5 and 6. Where the pairs
-of a unit have different shifts, the test lowers by the least negative one, so
-that no pair takes a larger step in level units than at shift 0. The residual
+0. The pairs of a unit can have shifts that differ by one, and the step
+shifts are common to the pairs, so the test lowers by the most negative shift,
+as the specification says, and no pair adapts slower than at shift 0. With
+echo shifts -3, -3, -4 and -3 and NEXT shifts of -4 both units run at 3, 5
+and 6. The residual
 is then measured over 3,000 cycles with the cancellers still adapting.
 
 Weakest echo
@@ -696,8 +699,9 @@ draws at this level.
 
 With the shifts held at 0, as the rule chose them before the shift could go
 below 0, the same binary gave 41.58 to 45.73 dB on the eight weak draws, 47.32
-to 52.70 dB on the eight strong draws and 48.77 to 49.56 dB on
-``cancel_adapt``.
+to 52.70 dB on the eight strong draws and 48.77 to 49.56 dB on an earlier
+``cancel_adapt`` with the echo at 0.65 level rms on the line (0.87 at the FFE
+output).
 
 .. list-table:: Weak-echo results, seeds of the test list
    :header-rows: 1
@@ -720,8 +724,8 @@ to 52.70 dB on the eight strong draws and 48.77 to 49.56 dB on
      - 52.94 to 58.22
    * - ``adapt_residual_weak``, after 28,000 cycles of adaptation
      - 4 of 4
-     - 53.04 to 53.29
-     - 54.58 to 54.59 with ideal coefficients
+     - 50.53 to 50.90
+     - 52.1 to 52.2 with ideal coefficients
 
 The scoreboard found no mismatch in any of these runs (960,958, 640,838 and
 1,175,901 checks).

@@ -29,10 +29,7 @@ full scale at 0 m that wound its frequency up now starts up.
 The block is not released. A release needs the start-up at 100 m, every unit
 through `make pnr` and a gate-level replay of a top-level test. The netlist
 leaves reset from X with every output known (`make gate_reset`), but none
-of the three holds yet. Five of the ten units pass `make pnr` with the reset
-release timed: `bgt_timing` and `bgt_apb_regs` on the current RTL, and
-`bgt_deskew`, `bgt_agc` and `bgt_tx_history` on RTL that differs from the
-current RTL only by a package constant that they do not use.
+of the three holds yet. APB_PNR_INTRO
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -51,7 +48,8 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
 - Four pairs, two symbols per pair per cycle at 62.5 MHz, no stall.
 - Echo canceller of 128 taps and three NEXT cancellers of 48 taps per pair,
   symbol-select products, 24-bit coefficients of which 14 rounded bits are used,
-  and a per-pair output shift.
+  and a per-pair output shift from -4 to 3 that places those bits at the
+  echo level of the installation.
 - FFE of 16 taps with 32 real 10x14 multipliers per pair and a digital gain trim;
   the FFE cursor is a design parameter that also sets the canceller window.
 - DFE of 12 taps with the first tap resolved by five candidates per symbol,
@@ -159,7 +157,7 @@ register tests on the design with the collapse restart.
 | Residual echo plus NEXT at 0 m, ideal coefficients, weak line echoes (`a` from 0.2 to 0.3, 0.37 to 0.55 level rms at the FFE output), ADC quantization excluded | 45 dB below input | 47.28 to 50.74 dB over 8 draws, with echo and NEXT shifts of -4 (41.58 to 45.73 dB with the shifts at 0) | `make test` (`echo_cancel_weak`) |
 | The same at 0.30 level rms, the weakest level at which every draw of the sweep stayed 45 dB below | 45 dB below input | 45.25 to 45.55 dB over 4 draws | `make test` (`echo_cancel_weak`) |
 | The same, `a` from 0.4 to 0.8 (0.72 to 1.39 level rms) | 45 dB below input | 52.78 to 58.37 dB over 8 draws, shifts -3 or -2 and -4 | `make test` (`echo_cancel_strong`) |
-| Residual echo plus NEXT after adaptation from the residual, line echo of 0.65 level rms, shifts -3 and -4, step shifts lowered by them | 45 dB below input | 53.04 to 53.29 dB | `make test` (`adapt_residual_weak`) |
+| Residual echo plus NEXT after adaptation from the residual, echo of 0.65 level rms at the FFE output (0.49 on the line), shifts -3 and -4, step shifts lowered by 4 | 45 dB below input | 50.53 to 50.90 dB | `make test` (`adapt_residual_weak`) |
 | Slicer SNR after software-driven adaptation at 100 m, against the MMSE figure | within 0.5 dB | 0.22 to 0.35 dB lower | `make test` (`adapt_all_100m`) |
 | Slicer SNR after software-driven adaptation at 0 m, against the MMSE figure | within 0.5 dB | 0.44 to 0.60 dB lower (missed, see known issues) | `make test` (`adapt_all_0m`) |
 | Steady-state slicer SNR after a start-up from reset through the follower schedule of the LMS model, against that model, 0 m | within 0.5 dB | -0.43 to +0.12 dB (38.15 to 38.70 dB against 38.39 to 38.82 dB) | `make test` (`adapt_lms_0m`) |
@@ -250,7 +248,18 @@ schedule: 2,137,178 cells (46,506 flops) and a worst setup slack of
 +0.165 ns at the slow corner after 14,734 buffers (-5.92 ns with the nets
 unbuffered), again on the path from the phase input through
 the status rules into the frequency update, not on the windup compare. The
-table below is from this run.
+eighth run added the collapse restart and the canceller shift range of -4 to
+3: 2,150,251 cells (46,738 flops) and a worst setup slack of -0.057 ns on the
+same path, whose first net, the slicer-set decode of the held phase, drove 82
+pins across the hierarchy from one gate in 3.96 ns. The ninth run is of the
+current revision, in which that set is decoded from the next values of the
+phase and of CTRL.SLICER_MODE and held in one flop for each of its six
+consumers, so every cycle sees the same value as before (a bound assertion
+compares it with the decode of the held values in every test): 2,150,367
+cells (46,744 flops) and a worst setup slack of +1.099 ns at the slow corner
+after 15,297 buffers (-5.92 ns with the nets unbuffered), in the sequencer's
+MSE average. The timing loop keeps +5.110 ns. The table below is from this
+run.
 
 The timing of `make synth` also checks the release of the synchronized
 reset. The block's `rst_n` port reaches only the asynchronous pins of the
@@ -263,13 +272,12 @@ and removal slack after it, and again after the unit table, once the
 resizer's pre-placement repair has buffered those nets too. The script
 reads only the slow library, so every figure it gives, removal included, is
 at the slow corner, and removal at the fast corner is checked by `make pnr`
-alone. In the seventh run the fanout-16 buffering left the synchronized
+alone. In the ninth run the fanout-16 buffering left the synchronized
 reset as one net to every reset flop, so its worst recovery slack there is
--572.544 ns (removal +579.408 ns), which is the delay of that unbuffered net
-and no figure of the block. After the pre-placement repair (155,218 more
+-575.554 ns (removal +582.374 ns), which is the delay of that unbuffered net
+and no figure of the block. After the pre-placement repair (158,433 more
 buffers) the worst recovery slack is +14.141 ns and the worst removal slack
-+1.116 ns, both at the slow corner. The sixth run gave +14.157 ns and
-+1.252 ns there. The script was also run on a
++1.116 ns, both at the slow corner, as in the seventh run. The script was also run on a
 netlist of `bgt_agc` behind the synchronizer, mapped by the flow of
 `syn/config.mk` and constrained with the clock, the uncertainty and the
 reset false path of `syn/constraint.sdc`. The wrapper and its SDC were kept
@@ -282,25 +290,25 @@ outside the repository.
 
 | Unit (pair 0 for the per-pair units) | Worst setup slack (ns) | Endpoint |
 |---|---|---|
-| `u_timing` | +0.165 | `tr_reg_freq[31]` |
-| `u_seq` | +1.100 | `g_average[3].u_mse/avg_seq_value[29]` |
-| `u_ffe` | +1.616 | `u_lms/lms_reg_clamp[1]` |
-| `u_dfe_slicer` | +2.322 | `dfe_dsk_soft[21]` |
-| `u_next_canceller` | +3.713 | `u_bank/cbk_lms_coef[3222]` |
-| `u_echo_canceller` | +3.796 | `u_bank/cbk_lms_coef[1902]` |
-| `u_agc` | +4.608 | `window_peak[2]` |
-| `u_apb_regs` | +4.833 | `u_counter_bank/g_port[7].u_counter/cnt_regs_count[14]` |
+| `u_seq` | +1.099 | `g_average[2].u_mse/avg_seq_value[29]` |
+| `u_ffe` | +1.906 | `u_lms/lms_reg_clamp[1]` |
+| `u_dfe_slicer` | +2.476 | `dfe_dsk_soft[21]` |
+| `u_echo_canceller` | +3.905 | `u_bank/cbk_lms_coef[1902]` |
+| `u_next_canceller` | +3.932 | `u_bank/cbk_lms_coef[342]` |
+| `u_agc` | +4.840 | `window_peak[1]` |
+| `u_timing` | +5.110 | `tr_reg_phase[22]` |
+| `u_apb_regs` | +7.340 | `u_counter_bank/g_pair[0].g_lane[3].u_counter/cnt_regs_count[1]` |
 | `u_tx_history` | +10.307 | `txh_cancel_hist[0]` |
-| `u_phase_input` | +10.308 | `seq_phase[0]` |
+| `u_phase_input` | +10.288 | `seq_phase[0]` |
 | `u_deskew` | +13.996 | `dsk_pcs_soft[10]` |
 
 The gate-level checks run the six netlists of `make synth` in
 Icarus, with the PDK's cell models at zero delay. The compile of the whole
 design peaks at 16.6 GB, so `GATE_MEMORY_GB` is 20 by default. `make
-gate_reset` passes on the netlists of the seventh run: from an all-X start
+gate_reset` passes on the netlists of the ninth run: from an all-X start
 every output held its reset value in reset and every output bit was known in
-the 32 cycles after the release (compile 144 s, run 135 s, on 8 cores shared
-with other runs). `make gate_sim`
+the 32 cycles after the release (compile 180 s at a peak of 16.9 GB, run
+154 s, on 8 cores shared with other runs). `make gate_sim`
 with `smoke` (seed 1, 233 cycles) has not finished on any netlist. On the
 fourth run's netlist the replay had checked about 60 cycles with no mismatch
 when it was stopped, at about 16 s of processor time per cycle. On the fifth
@@ -472,7 +480,7 @@ routing on its combinational read path.
 | `make gate_sim` has not completed a replay on the netlist of `make synth`. The replay of `smoke` (233 cycles) on the fourth run's netlist had checked about 60 cycles with no mismatch when it was stopped, and on the fifth run's netlist it had passed cycle 150 but not cycle 170 after 2 hours 20 minutes, with its output still buffered. No test with loaded or adapting coefficients has been replayed | run time. Icarus needs 16 s or more of processor time per cycle of the 2.1-million-cell netlist, so `smoke` takes an hour or more after the netlist has loaded, and `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 40 hours. The compile peaks at 16.6 GB, so both gate-level targets need a machine with about 20 GB free |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps. The block matches the reference model bit for bit |
 | The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only, and its start-up times are not compared with the block's in a test |
-| The 1 ns of setup slack before placement that placement and wires need is missed by one path. The seventh `make synth` run meets 16 ns at the slow corner with +0.165 ns (+0.354 ns in the sixth, +0.250 ns in the fourth), on the timing loop's frequency update, and every other unit keeps more than 1 ns (sequencer +1.10 ns) | the path runs from the phase input's register through a net of fanout 82 that the fanout-16 buffering leaves as it is (3.97 ns), the sequencer's status rules and the timing mode into the loop's frequency update. Registering the timing mode would add a cycle between the sequencer and the loop, which the specification does not state. The earlier misses (the detector path at -1.29 ns and the gain trim at -0.28 ns) are closed, at +8 ns and +5.6 ns in unit runs. Timing it again after placement and routing needs a layout of the whole block, which has not been made |
+| The whole block has not been laid out, so its timing after placement is known only unit by unit. Before placement the ninth `make synth` run keeps +1.099 ns at the slow corner, in the sequencer's MSE average, only just above the 1 ns that placement and wires need | a layout of about two million cells is far beyond one run of the flow. The earlier miss on the timing loop's frequency update (+0.165 ns in the seventh run, -0.057 ns in the eighth) is closed by the registered slicer set, and the loop keeps +5.110 ns |
 | The follower's timing loop responds weakly in DATA, so a step of the partner's clock from -150 to +150 ppm makes it decide wrongly from about 240 cycles after the step and drops the status 2,530 cycles after it (`clock_step_50m`, `phase_wraps` listed) | the detector gives only 14 to 19 units per code in DATA, against about 230 from the tap-term slope that the specification states, because the DFE's first tap takes up the change of the first postcursor that the Mueller-Muller term sees and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that gives a loop time constant of about 2,700 cycles, and in the 550 cycles after the step `I` moves only from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step, so the testbench is not at fault |
 | The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the weak loop response above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from pair 3, which was still converging at OK |
 | The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles. Before the collapse restart pair 0 stayed near 7.4 dB (near 16.9 dB with the schedule before the leader's canceller shifts changed, below the 18 dB OK threshold), and with it the schedule goes back from step 14 to step 12 repeatedly and pairs 0 and 3 end near 6 dB. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
@@ -495,7 +503,7 @@ routing on its combinational read path.
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
 | The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
-| Synthesized area is large (2,137,178 cells in the seventh `make synth` run) | no area target is set |
+| Synthesized area is large (2,150,367 cells in the ninth `make synth` run) | no area target is set |
 | The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the follower then waits for a maxwait expiry, after the start-up target (review case 46). The leader restarts such a pair by the collapse restart after SLOW cycles |
 | Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed. Writing a result variable in those functions and returning it once would make them count |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
