@@ -624,7 +624,7 @@ throughout.
      - 536
      - echo 0.4875 on the line, 0.65 at the FFE output
      - 87.94
-     - 0.65 to 0.68 with the NEXT
+     - 0.62 to 0.68 with the NEXT
      - -3 or -4, -4
 
 ``echo_cancel_weak`` runs ``cancel_weak_1``, ``cancel_weak_2`` and
