@@ -371,6 +371,19 @@
               "the schedule left the COLLAPSE step with the status OK");
     env.check(watch.fire_cycles.size() == fires, "the rule fired while the status was OK");
 
+    // Every pair failing with the status held OK by the longest FAIL_HOLD
+    env.write_reg(ADDR_STATUS_HOLD, 32'hFFFF_0000 | COLLAPSE_OK_HOLD);
+    env.write_reg(ADDR_MSE_FAIL_PAM5, 0);
+    fires = watch.fire_cycles.size();
+    env.cycles(COLLAPSE_QUIET_CYCLES);
+    env.read_reg(REG_STATUS, value);
+    env.note($sformatf("status OK and every pair failing for %0d cycles: %0d firings, STATUS 0x%08h",
+                       COLLAPSE_QUIET_CYCLES, watch.fire_cycles.size() - fires, value));
+    env.check((value & STATUS_OK_MASK) != 0, "the status dropped before FAIL_HOLD");
+    env.check(watch.fire_cycles.size() == fires, "the rule fired on failing pairs while the status was OK");
+    env.write_reg(ADDR_MSE_FAIL_PAM5, 32'h0010_3000);
+    env.write_reg(ADDR_STATUS_HOLD, (STATUS_HOLD_RESET & 32'hFFFF_0000) | COLLAPSE_OK_HOLD);
+
     // The follower in a COLLAPSE step
     env.ctl_phase = int'(PHASE_IDLE);
     env.cycles(4);

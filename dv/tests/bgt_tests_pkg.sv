@@ -708,7 +708,7 @@ package bgt_tests_pkg;
     env.write_reg(REG_COEF_RDATA, 32'h1234, 1'b1);
     env.write_reg(ADDR_POLARITY + 12, 32'h1234, 1'b1);
     env.expect_reg(REG_ID, BLOCK_ID);
-    invalid = '{'h01C, 'h0AC, 'h118, 'h11C, 'h128, 'h13C, 'h154, 'h180, 'h280, 'h7FC, 'hFFC};
+    invalid = '{'h01C, 'h0AC, 'h118, 'h11C, 'h128, 'h13C, 'h154, 'h194, 'h280, 'h7FC, 'hFFC};
     foreach (invalid[index]) begin
       env.read_reg(invalid[index], value, 1'b1);
       env.write_reg(invalid[index], 32'hFFFF_FFFF, 1'b1);

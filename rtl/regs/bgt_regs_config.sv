@@ -58,9 +58,8 @@ module bgt_regs_config
   reg_word_t ffe_alt_post_init_word;
 
   reg_word_t deskew_clamped;
-  reg_word_t ffe_main_clamped;
+  reg_word_t ffe_init_clamped;
   reg_word_t gain_init_clamped;
-  reg_word_t ffe_alt_init_clamped;
   logic signed [FFE_COEF_W-1:0] ffe_main_written;
   logic [GAIN_COEF_W-1:0] gain_init_written;
   logic afe_written_s1;
@@ -78,35 +77,20 @@ module bgt_regs_config
     end
   end
 
-  // Clamp the initial values to their coefficient ranges
+  // Clamp the initial values to their coefficient ranges, one FFE clamp for the three FFE taps
   assign ffe_main_written  = apb_cfg_wdata[FFE_COEF_W-1:0];
   assign gain_init_written = apb_cfg_wdata[GAIN_COEF_W-1:0];
 
   always_comb begin
-    ffe_main_clamped = '0;
+    ffe_init_clamped = '0;
     if (ffe_main_written > FFE_COEF_MAX) begin
-      ffe_main_clamped[FFE_COEF_W-1:0] = FFE_COEF_MAX;
+      ffe_init_clamped[FFE_COEF_W-1:0] = FFE_COEF_MAX;
     end else if (ffe_main_written < -FFE_COEF_MAX) begin
-      ffe_main_clamped[FFE_COEF_W-1:0] = -FFE_COEF_MAX;
+      ffe_init_clamped[FFE_COEF_W-1:0] = -FFE_COEF_MAX;
     end else begin
-      ffe_main_clamped[FFE_COEF_W-1:0] = ffe_main_written;
+      ffe_init_clamped[FFE_COEF_W-1:0] = ffe_main_written;
     end
   end
-
-  // Clamp either second-start tap as the main tap
-  function automatic reg_word_t clamp_ffe_init(logic signed [FFE_COEF_W-1:0] written);
-    reg_word_t clamped = '0;
-    if (written > FFE_COEF_MAX) begin
-      clamped[FFE_COEF_W-1:0] = FFE_COEF_MAX;
-    end else if (written < -FFE_COEF_MAX) begin
-      clamped[FFE_COEF_W-1:0] = -FFE_COEF_MAX;
-    end else begin
-      clamped[FFE_COEF_W-1:0] = written;
-    end
-    return clamped;
-  endfunction
-
-  assign ffe_alt_init_clamped = clamp_ffe_init(apb_cfg_wdata[FFE_COEF_W-1:0]);
 
   always_comb begin
     gain_init_clamped = '0;
@@ -157,7 +141,7 @@ module bgt_regs_config
         SEL_SHAPER: shaper_word <= apb_cfg_wdata & SHAPER_BITS;
         SEL_DESKEW: deskew_word <= deskew_clamped & DESKEW_BITS;
         SEL_CANCEL_SHIFT: cancel_shift_word <= apb_cfg_wdata & CANCEL_SHIFT_BITS;
-        SEL_FFE_MAIN_INIT: ffe_main_init_word <= ffe_main_clamped & FFE_MAIN_INIT_BITS;
+        SEL_FFE_MAIN_INIT: ffe_main_init_word <= ffe_init_clamped & FFE_MAIN_INIT_BITS;
         SEL_GAIN_INIT: gain_init_word <= gain_init_clamped & GAIN_INIT_BITS;
         SEL_ADAPT_CTRL: adapt_ctrl_word <= apb_cfg_wdata & ADAPT_CTRL_BITS;
         SEL_ADAPT_STEP: adapt_step_word <= apb_cfg_wdata & ADAPT_STEP_BITS;
@@ -183,8 +167,8 @@ module bgt_regs_config
         SEL_MSE_GATE: mse_gate_word <= apb_cfg_wdata & THRESHOLD_BITS;
         SEL_COLLAPSE_HOLD: collapse_hold_word <= apb_cfg_wdata & COLLAPSE_HOLD_BITS;
         SEL_COLLAPSE_STEP: collapse_step_word <= apb_cfg_wdata & COLLAPSE_STEP_BITS;
-        SEL_FFE_ALT_PRE_INIT: ffe_alt_pre_init_word <= ffe_alt_init_clamped & FFE_ALT_INIT_BITS;
-        SEL_FFE_ALT_POST_INIT: ffe_alt_post_init_word <= ffe_alt_init_clamped & FFE_ALT_INIT_BITS;
+        SEL_FFE_ALT_PRE_INIT: ffe_alt_pre_init_word <= ffe_init_clamped & FFE_ALT_INIT_BITS;
+        SEL_FFE_ALT_POST_INIT: ffe_alt_post_init_word <= ffe_init_clamped & FFE_ALT_INIT_BITS;
         default: ;
       endcase
     end
@@ -206,8 +190,11 @@ module bgt_regs_config
   assign reg_agc_gain_load = afe_written_s1;
 
   // Give the slicer mode of the next cycle
-  assign slicer_mode_written = apb_cfg_wdata[CTRL_MODE_LSB+:$bits(slicer_mode_e)] &
-      CTRL_BITS[CTRL_MODE_LSB+:$bits(slicer_mode_e)];
+  assign slicer_mode_written = apb_cfg_wdata[CTRL_MODE_LSB+:$bits(
+      slicer_mode_e
+  )] & CTRL_BITS[CTRL_MODE_LSB+:$bits(
+      slicer_mode_e
+  )];
   assign reg_top_slicer_mode_next = (apb_cfg_write && (apb_cfg_select == SEL_CTRL)) ?
       slicer_mode_e'(slicer_mode_written) : reg_top_port_config.slicer_mode;
 
@@ -270,8 +257,9 @@ module bgt_regs_config
   assign reg_seq_config.timing_pairs = average_word[AVERAGE_TIMING_PAIRS_LSB+:NUM_PAIRS];
   assign reg_seq_config.far_end_level = far_end_level_word[AVERAGE_W-1:0];
   assign reg_seq_config.mse_gate = mse_gate_word[AVERAGE_W-1:0];
-  assign reg_seq_config.collapse_failing_hold =
-      collapse_hold_word[LOW_HALF_LSB+:$bits(hold_time_t)];
+  assign reg_seq_config.collapse_failing_hold = collapse_hold_word[LOW_HALF_LSB+:$bits(
+      hold_time_t
+  )];
   assign reg_seq_config.collapse_slow_hold = collapse_hold_word[HIGH_HALF_LSB+:$bits(hold_time_t)];
   assign reg_seq_config.collapse_step = collapse_step_word[COLLAPSE_STEP_LSB+:SCHED_INDEX_W];
 
