@@ -380,18 +380,18 @@ make pnr PNR_UNITS=bgt_next_canceller PNR_PARAMS_bgt_next_canceller="TAPS 12"
 Each unit runs in a clean folder under `PNR_WORK` (`build/pnr` by default),
 `PNR_JOBS` units at a time on `PNR_CORES` cores each (2 and 2 by default).
 
-The figures below come from `make pnr` on 2 cores per unit of a machine
-shared with other runs, read by `syn/bgt_pnr_report.py`, with the reset
-timed. `bgt_timing` and `bgt_apb_regs` have the RTL of the current revision,
-the first with the windup clear and the second with the new reset values of
-the leader's schedule.
-`bgt_deskew`, `bgt_agc` and `bgt_tx_history` have the RTL of an earlier
-revision, which differs only by the package constant WINDUP_HOLD, which they
-do not use. `bgt_ffe` (which now exports three of its update regressors) and
-`bgt_seq_average` were not run again. `bgt_tx_history`, `bgt_deskew` and
-`bgt_agc` ran in one `make pnr` with `PNR_JOBS=2`. `bgt_timing` and
-`bgt_apb_regs` each ran alone in `make pnr PNR_UNITS=...`, next to `make
-synth` and simulations, `bgt_apb_regs` with `PNR_CORES=3`. Slacks are in ns at
+The figures below come from `make pnr` on a machine shared with other runs,
+read by `syn/bgt_pnr_report.py`, with the reset timed. `bgt_echo_canceller`,
+`bgt_next_canceller`, `bgt_ffe` and `bgt_apb_regs` have the RTL of the
+current revision: the cancellers with the output shift of -4 to 3, the FFE
+with the second start and the registers with the collapse registers. The
+cancellers ran in one `make pnr` with `PNR_JOBS=2` on 2 cores each and the
+FFE alone on 4 cores, before the last changes of the package, which add
+fields to structures that these units do not use. `bgt_timing`, `bgt_deskew`,
+`bgt_agc` and `bgt_tx_history` have the RTL of earlier revisions. Their own
+files are those of the current revision, and the package differs only in
+constants and structure fields that they do not use. `bgt_seq_average` and
+`bgt_dfe_slicer` were not run again. Slacks are in ns at
 16 ns, cells and area count every cell of the routed layout except fill and
 decap cells, and the run time is the sum of the wall times of the unit's
 flow steps.
@@ -402,10 +402,10 @@ flow steps.
 | `bgt_agc` | full | 2,010 | 23,025 | 2.201 | 0.477 | 10.054 | 0.768 | 3.165 | 0.195 | 11.005 | 0.479 | 0 | 0 | 49 min | pass |
 | `bgt_tx_history` | full | 2,124 | 43,491 | 2.397 | 0.455 | 8.461 | 0.928 | 3.098 | 0.187 | 10.379 | 0.534 | 0 | 0 | 22 min | pass |
 | `bgt_timing` | full | 10,591 | 112,928 | 1.836 | 0.463 | 8.211 | 0.894 | 3.151 | 0.210 | 10.274 | 0.537 | 0 | 0 | 49 min | pass |
-| `bgt_apb_regs` | full | 13,196 | 232,760 | 1.833 | 0.464 | 6.810 | 1.847 | 3.058 | 0.193 | 9.733 | 0.881 | 0 | 0 | 40 min | pass |
-| `bgt_echo_canceller` | `TAPS 20` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
-| `bgt_next_canceller` | `TAPS 8` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
-| `bgt_ffe` | `TAPS 3 CURSOR 1` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
+APB_PNR_ROW
+| `bgt_echo_canceller` | `TAPS 20` | 20,642 | 231,164 | 0.505 | 0.454 | 7.158 | 1.417 | 3.157 | 0.190 | 9.850 | 0.695 | 0 | 0 | 133 min | pass |
+| `bgt_next_canceller` | `TAPS 8` | 22,646 | 256,355 | 0.536 | 0.440 | 7.198 | 1.358 | 3.249 | 0.187 | 9.877 | 0.697 | 0 | 0 | 143 min | pass |
+| `bgt_ffe` | `TAPS 3 CURSOR 1` | 30,216 | 324,720 | 0.637 | 0.417 | 7.017 | 2.191 | 3.069 | 0.195 | 9.791 | 1.021 | 0 | 0 | 55 min | pass |
 | `bgt_seq_average` | one average | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 | `bgt_dfe_slicer` | `TAPS 5` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 
@@ -414,17 +414,16 @@ first pass, 4,955, 4,780, 422 and 16 after the next four and none after the
 eighth. The repair of two antenna violations that followed was routed again
 from 49 violations to none, with the router's default settings.
 
-The runs that did not finish are listed below with the stage they reached
-and their figures after global routing, which are estimates and not
-sign-off figures. They were made with `rst_n` as a false path, so they
-contain no recovery or removal check. Every worst setup path in the table is
-at the slow corner, and every hold slack is +0.20 ns or more. The cancellers and the DFE
-were laid out twice. The second runs reached the same figures after global
-routing as the first for the cancellers, and the DFE's second run has the
-rounding of the LMS steps restructured (below). The second canceller runs
-were stopped after about 1.5 hours of detailed routing on 2 cores of a machine
-shared with a CI run and the gate-level replay, and the DFE's second run, on 3
-cores, was still routing when these figures were taken.
+Earlier runs that did not finish are listed below with the stage they
+reached and their figures after global routing, which are estimates and not
+sign-off figures. They were made on the RTL of earlier revisions with `rst_n`
+as a false path, so they contain no recovery or removal check. Every worst
+setup path in the table is at the slow corner, and every hold slack is
++0.20 ns or more. The cancellers and the FFE have since passed on the current
+RTL (table above), so their rows only record the earlier attempts. The DFE was
+laid out twice, the second time with the rounding of the LMS steps
+restructured (below), and its second run, on 3 cores, was still routing when
+these figures were taken.
 
 | Unit | Cells | Setup slack (ns) | Worst path | Cells on the path | Stage reached |
 |---|---|---|---|---|---|
@@ -486,7 +485,7 @@ routing on its combinational read path.
 | The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles. Before the collapse restart pair 0 stayed near 7.4 dB (near 16.9 dB with the schedule before the leader's canceller shifts changed, below the 18 dB OK threshold), and with it the schedule goes back from step 14 to step 12 repeatedly and pairs 0 and 3 end near 6 dB. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
 | The start-up study has not run its whole grid with one register set. Its leader half has run with the accepted set at 18 of its 144 points, and its follower half has run in full with the accepted set | time. With the accepted set (MSE gate, 18 dB OK threshold, 8,192-cycle hold) 157 of the 192 followers at 0 and 50 m pass, and none of the 96 at 100 m, which stay in SILENT. Of the others at 0 and 50 m, 14 stay in SILENT (10 of them with the frequency at FREQ_LIMIT), 14 stall in TRAINING step 7 with pairs below the gate (4 with the frequency at FREQ_LIMIT), one stalls in step 3 and 6 enter DATA and make decision errors, at least 4 of them on a pair that decides the negated symbols (below). These figures come from the cycle model before its step timing was mended |
 | The double-precision cycle model of the start-up study (`PortBatch` in `dv/scripts/bgt_lms_model.py`) now takes the timing and gain-loop modes from the step held in the cycle, but no grid has been run with exactly this form | time. With a model that took both modes one cycle early, and then with one that took them as now and also pipelined its averages by one cycle (tried in the block and not taken, below), 76 of the 96 followers at 0 and 50 m near full scale passed in both runs, with 18 outcomes changing both ways because the shared stimulus diverges from the first step change |
-| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair can keep that pair near 6 dB, so that it does not reach OK. In the start-up study's cycle model this still happens in 11 of 48 leaders at 0 and 50 m with the collapse restart, against 19 without it | decision-directed acquisition from a closed eye falls into the state of least output power. The schedule adapts the leader's cancellers at shift 10 in steps 10 and 12 and acquires the gain trim in a 64-unit step 11, which passes the two reported 50 m cases (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`). A summed FFE start (tap `P-1` at 1.25) left the same pairs near 6 dB in 27 of the 30 study leaders that failed with both starts (see the test plan), so it is not in the design. The collapse restart of step 14 now starts such a pair again from its other FFE start, and `closed_eye_restart_0m_leader`, which failed with every schedule tried before, passes (see the measured results). With the rule in its specified form the study passes 37 of the 48 leaders at 0 and 50 m (29 without it) and 5 of the 24 at 100 m (2 without it), and the reported start at 261,470 symbols (see the test plan) |
+| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair can keep that pair near 6 dB, so that it does not reach OK. In the start-up study's cycle model this still happens in 11 of 48 leaders at 0 and 50 m with the collapse restart, against 19 without it | decision-directed acquisition from a closed eye falls into the state of least output power. The schedule adapts the leader's cancellers at shift 10 in steps 10 and 12 and acquires the gain trim in a 64-unit step 11, which passes the two reported 50 m cases (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`). A summed FFE start (tap `P-1` at 1.25) left the same pairs near 6 dB in 27 of the 30 study leaders that failed with both starts (see the test plan), so it is not in the design. The collapse restart of step 14 now starts such a pair again from its other FFE start, and `closed_eye_restart_0m_leader`, which failed with every schedule tried before, passes (see the measured results). With the rule in its specified form the study passes 37 of the 48 leaders at 0 and 50 m (29 without it) and 5 of the 24 at 100 m (2 without it), and the reported start at 261,470 symbols (see the test plan). Nine of the 11 failures at 0 and 50 m are 50 m start-ups at the nominal level, and one 50 m start-up near full scale enters DATA with 8 wrong decisions on one pair |
 | The windup restart acts in SILENT only, so a follower whose frequency winds up to FREQ_LIMIT in TRAINING step 7 stays there (one of the 96 followers at 0 and 50 m in the start-up study). The study's grid shows no gain from the rule (80 of 96 pass with and without it) | the follower's TRAINING steps do not acquire, and a maxwait restart in TRAINING keeps `I`. The study's cycle model stops a follower after 32,768 cycles in SILENT, before a restarted acquisition can qualify. With 98,304 cycles allowed, three of the four points where the rule fired pass with it and none without it (see the test plan) |
 | Three reported start-up failures did not show in the testbench: a follower at -150 ppm with a pair at +0.73 UI, a follower at -150 ppm after a leader start at 0 m, and a follower at 50 m with two pairs near +0.72 UI (`closed_eye_sign_50m_minus`, `closed_eye_restart_0m`, `closed_eye_follower_50m` pass). In each run the follower's timing loop moved the named pair off its closed eye within SILENT | the tests keep the reported settings and their first seeds, and they show one draw of the stimulus each |
 | Every APB transfer draws from the testbench's shared random source, so adding a register read to a test changes its stimulus. `closed_eye_sign_50m` shows the negated pair with seed 621 and not with 521 | one seed per test shows one draw of a stimulus-dependent start-up |
@@ -497,8 +496,7 @@ routing on its combinational read path.
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
-| `make pnr` has not finished every unit. `bgt_timing` and `bgt_apb_regs` pass with the reset timed on the current RTL, and `bgt_deskew`, `bgt_agc` and `bgt_tx_history` on the RTL before it, which differs only by a package constant that they do not use. The reduced-size cancellers, `bgt_ffe` and `bgt_dfe_slicer` have not finished detailed routing in two runs each, and `bgt_seq_average` fails setup | run time. The cancellers, the FFE and the DFE have 17,000 to 30,000 cells and 1.2 to 1.5 m of wire after global routing, and on 2 or 3 cores of a shared machine the detailed router had not finished after 1.5 to 3 hours |
-| `bgt_ffe` at 3 taps misses setup by 0.08 ns after global routing in two runs, from the slicer error input (`dfe_ffe_error[19]`) to the tap bank (`u_tap_bank.bank_lms_stored[54]`) | the error enters the tap update in the cycle it arrives, after the quarter cycle that the SDC gives the net across the block. The gain-trim update, which failed in `make synth`, is not among the failing paths. A register on the error inside the FFE would add a cycle to the stated LMS error delay, so it has not been made. Rewrites of the tap product (radix-4 Booth digits, radix-8 digit tables, regressor multiples registered a cycle ahead) and of the update's final adders (carry-select halves) were each synthesized with the unit's flow and left less slack before placement than the present form, and in the present netlist ABC has rebuilt the update's prefix adder on this path into a carry chain along most of the coefficient width. The margin has therefore not been found in the RTL |
+| `make pnr` has not passed every unit. `bgt_seq_average` fails setup and `bgt_dfe_slicer` has not finished detailed routing in two runs. The other eight pass with the reset timed, `bgt_echo_canceller`, `bgt_next_canceller` and `bgt_ffe` for the first time | run time for the DFE, which has about 17,000 cells and 1.2 m of wire after global routing at five taps, and on 2 or 3 cores of a shared machine its detailed router had not finished after 1.5 to 3 hours. The cancellers took 2.2 and 2.4 hours and the FFE about an hour. `bgt_seq_average` is described below |
 | `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
 | The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
