@@ -2399,11 +2399,10 @@ on a less loaded machine, so most of that difference is load.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one ``make test`` and ``make coverage`` run of the
-current design, in which every test wrote its data and every cover point was
-hit. The check counts are of an earlier run, with 17 tests then listed as
-known failures, in which 405 checks of ``make test`` passed and ``make
-coverage`` passed all 113 of its checks.
+The figures below come from the ``make coverage`` stage of the last
+clean-clone ``.ci/run`` of the current design, in which every test wrote its
+data, every cover point was hit and ``make coverage`` passed all 121 of its
+checks.
 
 .. list-table:: Coverage per unit (``make coverage``)
    :header-rows: 1
@@ -2424,26 +2423,26 @@ coverage`` passed all 113 of its checks.
      - 54 of 61
      - 20 of 25
    * - ``ffe``
-     - 120 of 123
-     - 39 of 39
+     - 127 of 130
+     - 41 of 41
    * - ``regs``
-     - 363 of 365
-     - 204 of 205
+     - 388 of 390
+     - 224 of 225
    * - ``seq``
-     - 165 of 165
-     - 73 of 76
+     - 184 of 184
+     - 83 of 86
    * - ``timing``
      - 157 of 159
      - 53 of 57
    * - ``top``
-     - 38 of 38
-     - 11 of 11
+     - 54 of 54
+     - 17 of 17
    * - ``txhist``
      - 27 of 32
      - 6 of 11
    * - Total
-     - 1,156 of 1,185 (97.6%)
-     - 495 of 524 (94.5%)
+     - 1,223 of 1,252 (97.7%)
+     - 533 of 562 (94.8%)
 
 Of the 29 missed branches, 22 are arms that end in a ``return`` in the
 functions of ``bgt_dfe_lms``, ``bgt_dfe_slicer``, ``bgt_cancel_lms``,

@@ -128,10 +128,10 @@ with the ihp-sg13g2 platform.
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab formal test coverage mutants`, so every row of the mutant
 table, the two eqy proofs included, runs in CI. The last clean-clone `.ci/run`
-with an empty HOME gave 850 passed and 0 failed in 24.9 minutes on 8 cores
-with no other run, of which `make test` took 19 minutes (83 top-level tests
-passed, 15 listed known failures) and `make mutants` 5. It ran on the
-revision before the last changes to the README and the test plan.
+with an empty HOME gave 899 passed and 0 failed in 35.0 minutes on 8 cores
+shared with `make synth` and a layout, of which `make test` took 28 minutes
+(90 top-level tests passed, 14 listed known failures) and `make mutants` 6.5.
+It ran on the revision before the last changes to the README.
 
 ## Measured results
 
@@ -140,15 +140,14 @@ read with the fixed-point reference model, cycle by cycle, adaptation and the
 sequencer included. In the run below no test showed a mismatch. The SNR and
 echo figures with ideal coefficients use the MMSE coefficients of
 `dv/scripts/bgt_double_model.py` for the generated channel, loaded over APB.
-The figures come from one `make test` run of the current design (seeds of
-`dv/tests/bgt_test_list.txt`), except the rows of `closed_eye_restart_0m_leader`
-and `collapse_restart`, which come from a later run of the leader, restart and
-register tests on the design with the collapse restart.
+The figures come from `make test` runs of the current design (seeds of
+`dv/tests/bgt_test_list.txt`). The start-up figures were read again from the
+logs of the last clean-clone `.ci/run` and are the same there.
 
 | Figure | Target (specification) | Measured | Make target |
 |---|---|---|---|
 | Slicer SNR at 0 m with ideal coefficients, against the double model | within 0.5 dB | -0.21 to -0.05 dB (39.3 to 39.9 dB) | `make test` (`snr_0m`) |
-| Line and branch coverage of the RTL, checkers excluded, and the test plan's cover points | 90% each, every point hit | 97.6% of lines, 94.5% of branches, every point hit | `make coverage` |
+| Line and branch coverage of the RTL, checkers excluded, and the test plan's cover points | 90% each, every point hit | 97.7% of lines, 94.8% of branches, every point hit | `make coverage` |
 | Slicer SNR at 50 m, the same | within 0.5 dB | -0.17 to +0.08 dB (30.2 to 31.1 dB) | `make test` (`snr_50m`) |
 | Slicer SNR at 100 m, the same | within 0.5 dB | -0.09 to +0.05 dB (23.0 to 23.4 dB) | `make test` (`snr_100m`) |
 | Residual echo plus NEXT at 0 m, ideal coefficients, ADC quantization excluded | 45 dB below input | 53.8 to 55.8 dB (45.4 to 45.5 dB with ADC quantization counted) | `make test` (`echo_cancel_0m`) |
@@ -251,15 +250,17 @@ the status rules into the frequency update, not on the windup compare. The
 eighth run added the collapse restart and the canceller shift range of -4 to
 3: 2,150,251 cells (46,738 flops) and a worst setup slack of -0.057 ns on the
 same path, whose first net, the slicer-set decode of the held phase, drove 82
-pins across the hierarchy from one gate in 3.96 ns. The ninth run is of the
-current revision, in which that set is decoded from the next values of the
-phase and of CTRL.SLICER_MODE and held in one flop for each of its six
-consumers, so every cycle sees the same value as before (a bound assertion
-compares it with the decode of the held values in every test): 2,150,367
+pins across the hierarchy from one gate in 3.96 ns. In the ninth run that set
+is decoded from the next values of the phase and of CTRL.SLICER_MODE and held
+in one flop for each of its six consumers, so every cycle sees the same value
+as before (a bound assertion compares it with the decode of the held values
+in every test): 2,150,367 cells (46,744 flops) and a worst setup slack of
++1.099 ns at the slow corner after 15,297 buffers, in the sequencer's MSE
+average, with the timing loop at +5.110 ns. The tenth run is of the current
+revision, in which the three FFE initial values share one clamp: 2,149,509
 cells (46,744 flops) and a worst setup slack of +1.099 ns at the slow corner
-after 15,297 buffers (-5.92 ns with the nets unbuffered), in the sequencer's
-MSE average. The timing loop keeps +5.110 ns. The table below is from this
-run.
+after 15,268 buffers (-5.92 ns with the nets unbuffered), again in the MSE
+average. The table below is from this run.
 
 The timing of `make synth` also checks the release of the synchronized
 reset. The block's `rst_n` port reaches only the asynchronous pins of the
@@ -272,10 +273,10 @@ and removal slack after it, and again after the unit table, once the
 resizer's pre-placement repair has buffered those nets too. The script
 reads only the slow library, so every figure it gives, removal included, is
 at the slow corner, and removal at the fast corner is checked by `make pnr`
-alone. In the ninth run the fanout-16 buffering left the synchronized
+alone. In the tenth run the fanout-16 buffering left the synchronized
 reset as one net to every reset flop, so its worst recovery slack there is
 -575.554 ns (removal +582.374 ns), which is the delay of that unbuffered net
-and no figure of the block. After the pre-placement repair (158,433 more
+and no figure of the block. After the pre-placement repair (158,370 more
 buffers) the worst recovery slack is +14.141 ns and the worst removal slack
 +1.116 ns, both at the slow corner, as in the seventh run. The script was also run on a
 netlist of `bgt_agc` behind the synchronizer, mapped by the flow of
@@ -292,11 +293,11 @@ outside the repository.
 |---|---|---|
 | `u_seq` | +1.099 | `g_average[2].u_mse/avg_seq_value[29]` |
 | `u_ffe` | +1.906 | `u_lms/lms_reg_clamp[1]` |
-| `u_dfe_slicer` | +2.476 | `dfe_dsk_soft[21]` |
+| `u_dfe_slicer` | +2.427 | `dfe_dsk_soft[21]` |
 | `u_echo_canceller` | +3.905 | `u_bank/cbk_lms_coef[1902]` |
 | `u_next_canceller` | +3.932 | `u_bank/cbk_lms_coef[342]` |
 | `u_agc` | +4.840 | `window_peak[1]` |
-| `u_timing` | +5.110 | `tr_reg_phase[22]` |
+| `u_timing` | +4.977 | `tr_reg_freq[28]` |
 | `u_apb_regs` | +7.340 | `u_counter_bank/g_pair[0].g_lane[3].u_counter/cnt_regs_count[1]` |
 | `u_tx_history` | +10.307 | `txh_cancel_hist[0]` |
 | `u_phase_input` | +10.288 | `seq_phase[0]` |
@@ -305,10 +306,10 @@ outside the repository.
 The gate-level checks run the six netlists of `make synth` in
 Icarus, with the PDK's cell models at zero delay. The compile of the whole
 design peaks at 16.6 GB, so `GATE_MEMORY_GB` is 20 by default. `make
-gate_reset` passes on the netlists of the ninth run: from an all-X start
+gate_reset` passes on the netlists of the tenth run: from an all-X start
 every output held its reset value in reset and every output bit was known in
-the 32 cycles after the release (compile 180 s at a peak of 16.9 GB, run
-154 s, on 8 cores shared with other runs). `make gate_sim`
+the 32 cycles after the release (compile 154 s at a peak of 16.9 GB, run
+190 s, on 8 cores shared with other runs). `make gate_sim`
 with `smoke` (seed 1, 233 cycles) has not finished on any netlist. On the
 fourth run's netlist the replay had checked about 60 cycles with no mismatch
 when it was stopped, at about 16 s of processor time per cycle. On the fifth
@@ -479,7 +480,7 @@ routing on its combinational read path.
 | `make gate_sim` has not completed a replay on the netlist of `make synth`. The replay of `smoke` (233 cycles) on the fourth run's netlist had checked about 60 cycles with no mismatch when it was stopped, and on the fifth run's netlist it had passed cycle 150 but not cycle 170 after 2 hours 20 minutes, with its output still buffered. No test with loaded or adapting coefficients has been replayed | run time. Icarus needs 16 s or more of processor time per cycle of the 2.1-million-cell netlist, so `smoke` takes an hour or more after the netlist has loaded, and `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 40 hours. The compile peaks at 16.6 GB, so both gate-level targets need a machine with about 20 GB free |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps. The block matches the reference model bit for bit |
 | The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only, and its start-up times are not compared with the block's in a test |
-| The whole block has not been laid out, so its timing after placement is known only unit by unit. Before placement the ninth `make synth` run keeps +1.099 ns at the slow corner, in the sequencer's MSE average, only just above the 1 ns that placement and wires need | a layout of about two million cells is far beyond one run of the flow. The earlier miss on the timing loop's frequency update (+0.165 ns in the seventh run, -0.057 ns in the eighth) is closed by the registered slicer set, and the loop keeps +5.110 ns |
+| The whole block has not been laid out, so its timing after placement is known only unit by unit. Before placement the tenth `make synth` run keeps +1.099 ns at the slow corner, in the sequencer's MSE average, only just above the 1 ns that placement and wires need | a layout of about two million cells is far beyond one run of the flow. The earlier miss on the timing loop's frequency update (+0.165 ns in the seventh run, -0.057 ns in the eighth) is closed by the registered slicer set, and the loop keeps +4.977 ns |
 | The follower's timing loop responds weakly in DATA, so a step of the partner's clock from -150 to +150 ppm makes it decide wrongly from about 240 cycles after the step and drops the status 2,530 cycles after it (`clock_step_50m`, `phase_wraps` listed) | the detector gives only 14 to 19 units per code in DATA, against about 230 from the tap-term slope that the specification states, because the DFE's first tap takes up the change of the first postcursor that the Mueller-Muller term sees and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that gives a loop time constant of about 2,700 cycles, and in the 550 cycles after the step `I` moves only from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step, so the testbench is not at fault |
 | The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the weak loop response above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from pair 3, which was still converging at OK |
 | The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles. Before the collapse restart pair 0 stayed near 7.4 dB (near 16.9 dB with the schedule before the leader's canceller shifts changed, below the 18 dB OK threshold), and with it the schedule goes back from step 14 to step 12 repeatedly and pairs 0 and 3 end near 6 dB. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
@@ -490,7 +491,7 @@ routing on its combinational read path.
 | Three reported start-up failures did not show in the testbench: a follower at -150 ppm with a pair at +0.73 UI, a follower at -150 ppm after a leader start at 0 m, and a follower at 50 m with two pairs near +0.72 UI (`closed_eye_sign_50m_minus`, `closed_eye_restart_0m`, `closed_eye_follower_50m` pass). In each run the follower's timing loop moved the named pair off its closed eye within SILENT | the tests keep the reported settings and their first seeds, and they show one draw of the stimulus each |
 | Every APB transfer draws from the testbench's shared random source, so adding a register read to a test changes its stimulus. `closed_eye_sign_50m` shows the negated pair with seed 621 and not with 521 | one seed per test shows one draw of a stimulus-dependent start-up |
 | The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
-| CI has been timed on 8 cores only. The last clean-clone `.ci/run` took 24.9 minutes there with no other run (`make test` 1,166 s, `make mutants` 281 s, lint, elab, formal and coverage under a minute each), within the half hour it aims at, 27.7 minutes with a layout and `make synth` on the same cores, and 44.1 minutes under a heavier load. On 2 cores it is likely to take about twice that | the top-level tests dominate. `clock_step_50m`, `clock_drift` and the four phase tests add about 860 s of simulation, and no test is shortened to save time |
+| CI has been timed on 8 cores only. The last clean-clone `.ci/run` took 35.0 minutes there with `make synth` and a layout on the same cores (`make test` 1,657 s, `make mutants` 390 s, lint, elab, formal and coverage under a minute each). An earlier revision took 24.9 minutes with no other run, within the half hour it aims at, and 44.1 minutes under a heavier load. On 2 cores it is likely to take about twice that | the top-level tests dominate. `clock_step_50m`, `clock_drift` and the four phase tests add about 860 s of simulation, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop, and no TRAINING step acquires. The specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | the specification states it, and TARGET is 0 at reset |
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
@@ -501,7 +502,7 @@ routing on its combinational read path.
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
 | The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
-| Synthesized area is large (2,150,367 cells in the ninth `make synth` run) | no area target is set |
+| Synthesized area is large (2,149,509 cells in the tenth `make synth` run) | no area target is set |
 | The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the follower then waits for a maxwait expiry, after the start-up target (review case 46). The leader restarts such a pair by the collapse restart after SLOW cycles |
 | Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed. Writing a result variable in those functions and returning it once would make them count |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
