@@ -23,8 +23,15 @@ foreach port [all_inputs -no_clocks] {
     lappend unit_inputs $port
   }
 }
+# The next slicer mode of the register block is the one unit output that is
+# not a register. It is decoded from the APB write of the same cycle and
+# feeds the top's slicer-set flops through one gate, so it is timed as an APB
+# output, with 30 percent of the cycle left to that receiver, instead of the
+# three quarters that a registered output leaves to the receiving unit.
+set combinational_pattern {^reg_top_slicer_mode_next}
 foreach port [all_outputs] {
-  if {[regexp $apb_pattern [get_full_name $port]]} {
+  if {[regexp $apb_pattern [get_full_name $port]]
+      || [regexp $combinational_pattern [get_full_name $port]]} {
     lappend apb_outputs $port
   } else {
     lappend unit_outputs $port
