@@ -29,13 +29,12 @@ full scale at 0 m that wound its frequency up now starts up.
 The block is not released. A release needs the start-up at 100 m, every unit
 through `make pnr` and a gate-level replay of a top-level test. The netlist
 leaves reset from X with every output known (`make gate_reset`), but none
-of the three holds yet. Seven of the ten units pass `make pnr` with the reset release timed:
-`bgt_echo_canceller`, `bgt_next_canceller` and `bgt_ffe` at reduced sizes on
-the current RTL, and `bgt_timing`, `bgt_deskew`, `bgt_agc` and
+of the three holds yet. Eight of the ten units pass `make pnr` with the reset release timed:
+`bgt_echo_canceller`, `bgt_next_canceller` and `bgt_ffe` at reduced sizes and
+`bgt_apb_regs` on the current RTL, and `bgt_timing`, `bgt_deskew`, `bgt_agc` and
 `bgt_tx_history`, whose own files are unchanged and which use none of the
-package definitions that changed since they were laid out. `bgt_apb_regs`
-fails setup on the current RTL, `bgt_seq_average` fails setup and
-`bgt_dfe_slicer` has not finished.
+package definitions that changed since they were laid out. `bgt_seq_average`
+fails setup and `bgt_dfe_slicer` has not finished.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -393,9 +392,8 @@ read by `syn/bgt_pnr_report.py`, with the reset timed. `bgt_echo_canceller`,
 current revision: the cancellers with the output shift of -4 to 3, the FFE
 with the second start and the registers with the collapse registers. The
 cancellers ran in one `make pnr` with `PNR_JOBS=2` on 2 cores each, the
-FFE alone on 4 cores and the register block alone on 2 cores with the unit
-SDC before the exception for its next slicer mode (see the known issues),
-the cancellers and the FFE before the last changes of the package, which add
+FFE alone on 4 cores and the register block alone on 6 cores, the
+cancellers and the FFE before the last changes of the package, which add
 fields to structures that these units do not use. `bgt_timing`, `bgt_deskew`,
 `bgt_agc` and `bgt_tx_history` have the RTL of earlier revisions. Their own
 files are those of the current revision, and the package differs only in
@@ -411,7 +409,7 @@ flow steps.
 | `bgt_agc` | full | 2,010 | 23,025 | 2.201 | 0.477 | 10.054 | 0.768 | 3.165 | 0.195 | 11.005 | 0.479 | 0 | 0 | 49 min | pass |
 | `bgt_tx_history` | full | 2,124 | 43,491 | 2.397 | 0.455 | 8.461 | 0.928 | 3.098 | 0.187 | 10.379 | 0.534 | 0 | 0 | 22 min | pass |
 | `bgt_timing` | full | 10,591 | 112,928 | 1.836 | 0.463 | 8.211 | 0.894 | 3.151 | 0.210 | 10.274 | 0.537 | 0 | 0 | 49 min | pass |
-| `bgt_apb_regs` | full | 13,718 | 243,921 | -2.759 | 0.440 | 6.662 | 1.371 | -1.792 | 0.181 | 9.640 | 0.702 | 0 | 0 | 77 min | fail |
+| `bgt_apb_regs` | full | 13,674 | 243,316 | 1.724 | 0.399 | 6.612 | 1.507 | 3.079 | 0.172 | 9.638 | 0.774 | 0 | 0 | 31 min | pass |
 | `bgt_echo_canceller` | `TAPS 20` | 20,642 | 231,164 | 0.505 | 0.454 | 7.158 | 1.417 | 3.157 | 0.190 | 9.850 | 0.695 | 0 | 0 | 133 min | pass |
 | `bgt_next_canceller` | `TAPS 8` | 22,646 | 256,355 | 0.536 | 0.440 | 7.198 | 1.358 | 3.249 | 0.187 | 9.877 | 0.697 | 0 | 0 | 143 min | pass |
 | `bgt_ffe` | `TAPS 3 CURSOR 1` | 30,216 | 324,720 | 0.637 | 0.417 | 7.017 | 2.191 | 3.069 | 0.195 | 9.791 | 1.021 | 0 | 0 | 55 min | pass |
@@ -505,7 +503,7 @@ routing on its combinational read path.
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
-| `make pnr` has not passed every unit. `bgt_apb_regs` misses setup by 2.759 ns (slow) and 1.792 ns (fast) on the current RTL, `bgt_seq_average` fails setup and `bgt_dfe_slicer` has not finished detailed routing in two runs. The other seven pass with the reset timed, `bgt_echo_canceller`, `bgt_next_canceller` and `bgt_ffe` for the first time | `bgt_apb_regs`: its new output `reg_top_slicer_mode_next` is combinational from the APB inputs (4.8 ns) and the unit SDC gave it the 12 ns output delay of a registered unit output. The SDC now times it as an APB output, with a reason in `syn/pnr.sdc`, and that layout had not finished when this was written.  run time for the DFE, which has about 17,000 cells and 1.2 m of wire after global routing at five taps, and on 2 or 3 cores of a shared machine its detailed router had not finished after 1.5 to 3 hours. The cancellers took 2.2 and 2.4 hours and the FFE about an hour. `bgt_seq_average` is described below |
+| `make pnr` has not passed every unit. `bgt_seq_average` fails setup and `bgt_dfe_slicer` has not finished detailed routing in two runs. The other eight pass with the reset timed, `bgt_echo_canceller`, `bgt_next_canceller` and `bgt_ffe` for the first time | run time for the DFE, which has about 17,000 cells and 1.2 m of wire after global routing at five taps, and on 2 or 3 cores of a shared machine its detailed router had not finished after 1.5 to 3 hours. The cancellers took 2.2 and 2.4 hours and the FFE about an hour. `bgt_seq_average` is described below. `bgt_apb_regs` missed setup by 2.759 ns (slow) and 1.792 ns (fast) in a first layout of the current RTL, on its new output `reg_top_slicer_mode_next`, which is combinational from the APB inputs and got the 12 ns output delay of a registered unit output. `syn/pnr.sdc` now times that one port as an APB output, with its reason, and the unit passes |
 | `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
 | `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
 | The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
