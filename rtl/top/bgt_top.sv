@@ -30,6 +30,10 @@ module bgt_top
 
   localparam int VALID_COUNT_W = $clog2(RX_LATENCY);
 
+  localparam int SEQ_TRAINING_COPY = NUM_PAIRS;
+  localparam int TR_TRAINING_COPY = NUM_PAIRS + 1;
+  localparam int TRAINING_COPIES = NUM_PAIRS + 2;
+
   logic rst_sync_n;
   logic rst_ready_n;
   phase_e phs_seq_phase;
@@ -40,6 +44,7 @@ module bgt_top
   logic top_seq_training;
   logic top_tr_training;
   logic [NUM_PAIRS-1:0] top_pair_training;
+  logic [TRAINING_COPIES-1:0] top_training_copy;
   logic reg_slicer_mode_unused;
 
   port_config_t reg_top_port_config;
@@ -136,38 +141,25 @@ module bgt_top
 
   // Hold a copy of the set for each consumer
   // The copies are kept, so that synthesis does not merge them back into one
-  // flop of high fanout. Reset gives the PAM5 set of IDLE.
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      top_seq_training <= 1'b0;
-    end else begin
-      top_seq_training <= top_training_next;
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      top_tr_training <= 1'b0;
-    end else begin
-      top_tr_training <= top_training_next;
-    end
-  end
-
-  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_training
+  // flop of high fanout. Copies 0 to 3 serve the pairs, then the sequencer and
+  // the timing loop. Reset gives the PAM5 set of IDLE.
+  for (genvar copy = 0; copy < TRAINING_COPIES; copy++) begin : g_training
     (* keep *)
     always_ff @(posedge clk or negedge rst_sync_n) begin
       if (!rst_sync_n) begin
-        top_pair_training[pair] <= 1'b0;
+        top_training_copy[copy] <= 1'b0;
       end else begin
-        top_pair_training[pair] <= top_training_next;
+        top_training_copy[copy] <= top_training_next;
       end
     end
   end
 
+  assign top_pair_training            = top_training_copy[NUM_PAIRS-1:0];
+  assign top_seq_training             = top_training_copy[SEQ_TRAINING_COPY];
+  assign top_tr_training              = top_training_copy[TR_TRAINING_COPY];
+
   // Read the held slicer mode only in the checker
-  assign reg_slicer_mode_unused = ^reg_top_port_config.slicer_mode;
+  assign reg_slicer_mode_unused       = ^reg_top_port_config.slicer_mode;
 
   // Collect the port-level events
   assign top_reg_events.slip_forward  = tr_reg_slip_forward;
