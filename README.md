@@ -15,26 +15,28 @@ At 0 and 50 m both roles reach Loc_rcvr_status OK within the start-up target
 and decide without error in DATA in the listed runs: the leader at 0 m, at 50 m,
 near full scale and after a replug, and the loop-timed follower at 0 m and at
 50 m with the partner 150 ppm off. A pair that decides the negated partner
-symbols no longer qualifies and is started again. The follower's equalizer can
-still stall in TRAINING for some stimuli, a step of the partner's clock in DATA
-loses lock, and a pair whose arrival phase puts two nearly equal samples at its
-pulse peak can stay near 6 dB. The collapse restart starts such a pair of the
-leader again from its other FFE start, which passes the leader at 0 m after a
-follower start, but in the start-up study's cycle model 11 of 48 leaders at 0
-and 50 m still do not start up, and neither role starts up at 100 m (see
-[Known issues](#known-issues)). A follower whose frequency stays
-near its limit in SILENT starts its acquisition again, so the follower near
-full scale at 0 m that wound its frequency up now starts up.
+symbols does not qualify and is started again. A follower whose frequency
+stays near its limit in SILENT starts its acquisition again, which lets the
+follower near full scale at 0 m start up after its frequency winds up.
+
+The follower's equalizer can stall in TRAINING for some stimuli, a step of
+the partner's clock in DATA loses lock, and a pair whose arrival phase puts
+two nearly equal samples at its pulse peak can stay near 6 dB. The collapse
+restart starts such a pair of the leader again from its other FFE start,
+which passes the leader at 0 m after a follower start. In the start-up
+study's cycle model 11 of 48 leaders at 0 and 50 m do not start up, and
+neither role starts up at 100 m (see [Known issues](#known-issues)).
 
 The block is not released. A release needs the start-up at 100 m, every unit
 through `make pnr` and a gate-level replay of a top-level test. The netlist
 leaves reset from X with every output known (`make gate_reset`), but none
-of the three holds yet. Eight of the ten units pass `make pnr` with the reset release timed:
-`bgt_echo_canceller`, `bgt_next_canceller` and `bgt_ffe` at reduced sizes and
-`bgt_apb_regs` on the current RTL, and `bgt_timing`, `bgt_deskew`, `bgt_agc` and
-`bgt_tx_history`, whose own files are unchanged and which use none of the
-package definitions that changed since they were laid out. `bgt_seq_average`
-fails setup and `bgt_dfe_slicer` has not finished.
+of the three holds yet. Eight of the ten units pass `make pnr` with the reset
+release timed. These are `bgt_echo_canceller`, `bgt_next_canceller` and
+`bgt_ffe` at reduced sizes and `bgt_apb_regs` on the current RTL, and
+`bgt_timing`, `bgt_deskew`, `bgt_agc` and `bgt_tx_history`, whose own files
+are unchanged and which use none of the package definitions that changed
+since they were laid out. `bgt_seq_average` fails setup and `bgt_dfe_slicer`
+has not finished.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -132,22 +134,23 @@ with the ihp-sg13g2 platform.
 
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab formal test coverage mutants`, so every row of the mutant
-table, the two eqy proofs included, runs in CI. The last clean-clone `.ci/run`
-with an empty HOME gave 899 passed and 0 failed in 35.0 minutes on 8 cores
-shared with `make synth` and a layout, of which `make test` took 28 minutes
-(90 top-level tests passed, 14 listed known failures) and `make mutants` 6.5.
-It ran on the revision before the last changes to the README.
+table, the two eqy proofs included, runs in CI. The last `.ci/run` from a
+clean clone, at commit `@CI_COMMIT@` with an empty HOME, gave 899 passed and
+0 failed in 35.0 minutes on 8 cores shared with `make synth` and a layout.
+`make test` took 1,657 s of it, with 90 top-level tests passed and the 14
+listed known failures, and `make mutants` took 390 s. Lint, elab, formal and
+coverage took under a minute each.
 
 ## Measured results
 
 Every top-level test compares every output of the block and every register
 read with the fixed-point reference model, cycle by cycle, adaptation and the
-sequencer included. In the run below no test showed a mismatch. The SNR and
+sequencer included. No test showed a mismatch in the runs below. The SNR and
 echo figures with ideal coefficients use the MMSE coefficients of
 `dv/scripts/bgt_double_model.py` for the generated channel, loaded over APB.
 The figures come from `make test` runs of the current design (seeds of
-`dv/tests/bgt_test_list.txt`). The start-up figures were read again from the
-logs of the last clean-clone `.ci/run` and are the same there.
+`dv/tests/bgt_test_list.txt`). The start-up figures are the same in the logs
+of the last clean-clone `.ci/run`.
 
 | Figure | Target (specification) | Measured | Make target |
 |---|---|---|---|
@@ -183,7 +186,7 @@ logs of the last clean-clone `.ci/run` and are the same there.
 | Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles, every pair near 6 dB after repeated collapse restarts; phase 80: no OK within 154,096 cycles, pairs 0 and 3 near 6 dB and pairs 1 and 2 near 12 dB (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
 | The same, follower at +150 ppm with the partner arriving at channel phase 0 and 48 | OK within 300,000 symbols, then SER within 1.5 times the model at its best phase | no OK, the follower stays in SILENT with pair 0 (phase 0) or pairs 1 and 3 (phase 48) between 13.8 and 17.3 dB; the model makes 0 errors in 4,000,000 at its best phase (missed) | `make test` (`phase_follower_100m_0`, `phase_follower_100m_48`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
-| A follower at 50 m, +150 ppm, whose pair 1 samples its pulse at +0.80 UI and settled on the negated partner symbols before the polarity rule | OK within 300,000 symbols, no pair qualified while it decides anything but the partner symbols | OK at 147,624 symbols, every pair follows the partner at every rise of the status, 16,000 decisions in DATA with none wrong | `make test` (`closed_eye_sign_50m`) |
+| A follower at 50 m, +150 ppm, whose pair 1 samples its pulse at +0.80 UI and settles on the negated partner symbols without the polarity rule | OK within 300,000 symbols, no pair qualified while it decides anything but the partner symbols | OK at 147,624 symbols, every pair follows the partner at every rise of the status, 16,000 decisions in DATA with none wrong | `make test` (`closed_eye_sign_50m`) |
 | A follower at 0 m near full scale whose pair 3 takes sparse rail samples in TRAINING (echo above its signal) | OK within 300,000 symbols | OK at 74,290 symbols, 16,000 decisions in DATA with none wrong | `make test` (`sparse_rail_full_scale`) |
 | A leader at 0 m after a follower start, pair 1 sampling its pulse at +0.51 UI (0.426/0.611) and pair 2 at +0.42 UI | OK within 300,000 symbols | OK at 261,538 symbols after two collapse restarts (step 14 back to step 12 twice), pairs at 27.1, 34.9, 28.6 and 39.8 dB in DATA, 16,000 decisions in DATA with none wrong | `make test` (`closed_eye_restart_0m_leader`) |
 | Collapse restart of a leader's pair that fails on its signal, the other pairs good | the firing exactly FAILING or SLOW cycles into the COLLAPSE steps, the pair at its other FFE start with `A_mse` at its maximum, STATUS.STEP at COLLAPSE_STEP, the other pairs kept, no firing in software mode, with the FFE frozen, with the status OK or for the follower, and a RETRAIN in the same cycle winning | as specified, in the cycles the reference model gives (firings 2,048 cycles apart, the third meeting the RETRAIN), every checked register and coefficient as specified | `make test` (`collapse_restart`) |
@@ -212,87 +215,55 @@ five taps) in about 50 seconds. The test plan lists them with their sizes.
 `make synth` maps the design as six blocks in parallel (the top level, the
 pair wrapper, and the echo canceller, NEXT canceller, FFE and DFE of one
 pair, which all four pairs share), joins their netlists and times the whole
-design at the slow corner before placement. Its first run on the complete
-design, with the blocks mapped against the typical library, gave 2,091,413
-cells (46,209 flops) and a worst setup slack of -5.20 ns. The failing paths
-all start at the registered slicer error or the timing loop's inputs and end
-in the same cycle: sequencer averages -5.20 ns, FFE update -4.63 ns, timing
-loop -3.18 ns, DFE update -1.65 ns, echo and NEXT updates -0.08 and -0.05 ns.
-About 8 ns of each is one unbuffered net, because the slicer error drives
-several hundred pins in other blocks and the block netlists leave nets across
-blocks unbuffered; buffering the nets above a fanout of 16 with the resizer
-moved the worst slack of that netlist to -3.18 ns. The second run maps the
-blocks against the slow library, has the DFE update restructured and the new
-timing detector, and buffers the nets above a fanout of 16 before timing:
-2,119,227 cells (46,240 flops), worst setup slack -1.29 ns in the timing
-loop and -0.28 ns in the FFE's gain trim, every other unit positive. The
-third run has the timing detector's sum and scaled error registered, the
-gain-step compensation built from constant products, the sequencer average's
-odd step taken from the held average and the MSE gate: 2,122,265 cells
-(46,332 flops), worst setup slack +0.269 ns at the slow corner after 15,215
-buffers on the nets above a fanout of 16 (-5.87 ns with the nets unbuffered),
-and no negative path. The worst path of each unit is in the table below. The
-timing loop's worst path is now its mode, from the phase input through the
-sequencer's status rules to the frequency update, and it keeps less than the
-1 ns that placement and wires need (see the known issues). The fourth run
-has the APB address decode registered in the setup phase. Only the top-level
-block was mapped again, because the RTL of the other five blocks is the same
-as in the third run, whose netlists it joins: 2,122,252 cells (46,342 flops)
-and a worst setup slack of +0.250 ns at the slow corner after 15,211 buffers
-(-5.87 ns with the nets unbuffered), again on the timing loop's frequency
-update. A fifth run mapped all six blocks again from the same RTL and gave
-the same figures: 2,122,252 cells, 46,342 flops, 15,211 buffers and
-+0.250 ns. The sixth run added the polarity average, the negated-pair rule
-and the paused good run and had the LMS step rounding restructured:
-2,136,873 cells (46,490 flops) and a worst setup slack of +0.354 ns at the
-slow corner after 14,778 buffers (-5.92 ns with the nets unbuffered), on the
-timing loop's frequency update. The seventh run is of the current revision,
-which adds the windup restart and changes the reset values of the leader's
-schedule: 2,137,178 cells (46,506 flops) and a worst setup slack of
-+0.165 ns at the slow corner after 14,734 buffers (-5.92 ns with the nets
-unbuffered), again on the path from the phase input through
-the status rules into the frequency update, not on the windup compare. The
-eighth run added the collapse restart and the canceller shift range of -4 to
-3: 2,150,251 cells (46,738 flops) and a worst setup slack of -0.057 ns on the
-same path, whose first net, the slicer-set decode of the held phase, drove 82
-pins across the hierarchy from one gate in 3.96 ns. In the ninth run that set
-is decoded from the next values of the phase and of CTRL.SLICER_MODE and held
-in one flop for each of its six consumers, so every cycle sees the same value
-as before (a bound assertion compares it with the decode of the held values
-in every test): 2,150,367 cells (46,744 flops) and a worst setup slack of
-+1.099 ns at the slow corner after 15,297 buffers, in the sequencer's MSE
-average, with the timing loop at +5.110 ns. The tenth run is of the current
-revision, in which the three FFE initial values share one clamp: 2,149,509
-cells (46,744 flops) and a worst setup slack of +1.099 ns at the slow corner
-after 15,268 buffers (-5.92 ns with the nets unbuffered), again in the MSE
-average. The table below is from this run.
+design at the slow corner before placement. The blocks are mapped against
+the slow library. The block netlists leave the nets across blocks
+unbuffered, and the slicer error alone drives several hundred pins in other
+blocks. `syn/bgt_timing.tcl` therefore reports setup with those nets
+unbuffered and again after the resizer has buffered every net above a
+fanout of 16. At commit `@SYN_COMMIT@`, `make synth` gives the following
+result.
+
+| Figure | Result |
+|---|---|
+| Cells | 2,149,509 |
+| Flops | 46,744 |
+| Buffers added on the nets above a fanout of 16 | 15,268 |
+| Worst setup slack at the slow corner | +1.099 ns, in the sequencer's MSE average |
+| Worst setup slack with the nets unbuffered | -5.92 ns |
+| Worst recovery and removal slack after the fanout-16 buffering | -575.554 ns and +582.374 ns, the delay of the unbuffered reset net |
+| Buffers added by the pre-placement repair | 158,370 |
+| Worst recovery and removal slack after the pre-placement repair | +14.141 ns and +1.116 ns |
+
+The slicer symbol set is decoded from the next values of the held phase and
+of CTRL.SLICER_MODE and held in one flop for each of its six consumers, so
+every cycle sees the same set as the decode of the held values. A bound
+assertion compares the two in every test.
 
 The timing of `make synth` also checks the release of the synchronized
 reset. The block's `rst_n` port reaches only the asynchronous pins of the
 synchronizer, so it stays a false path in `syn/constraint.sdc`, but the
 synchronizer flop's output is timed into every reset flop for recovery and
-removal, and the flop's arcs are no longer disabled. The setup figures
-leave these two checks out. The fanout-16 buffering leaves some nets of the
-unplaced netlist whole, so `syn/bgt_timing.tcl` reports the worst recovery
-and removal slack after it, and again after the unit table, once the
-resizer's pre-placement repair has buffered those nets too. The script
-reads only the slow library, so every figure it gives, removal included, is
-at the slow corner, and removal at the fast corner is checked by `make pnr`
-alone. In the tenth run the fanout-16 buffering left the synchronized
-reset as one net to every reset flop, so its worst recovery slack there is
--575.554 ns (removal +582.374 ns), which is the delay of that unbuffered net
-and no figure of the block. After the pre-placement repair (158,370 more
-buffers) the worst recovery slack is +14.141 ns and the worst removal slack
-+1.116 ns, both at the slow corner, as in the seventh run. The script was also run on a
-netlist of `bgt_agc` behind the synchronizer, mapped by the flow of
-`syn/config.mk` and constrained with the clock, the uncertainty and the
-reset false path of `syn/constraint.sdc`. The wrapper and its SDC were kept
-outside the repository.
+removal, with the flop's arcs enabled. The setup figures leave these two
+checks out. The fanout-16 buffering leaves the synchronized reset as one net
+to every reset flop, so the recovery and removal figures after it are the
+delay of that net and no figure of the block. `syn/bgt_timing.tcl` reports
+them again after the unit table, once the resizer's pre-placement repair has
+buffered that net too. The script reads only the slow library, so every
+figure it gives, removal included, is at the slow corner, and removal at the
+fast corner is checked by `make pnr` alone.
+
+The script was also run on a netlist of `bgt_agc` behind the synchronizer,
+mapped by the flow of `syn/config.mk` and constrained with the clock, the
+uncertainty and the reset false path of `syn/constraint.sdc`. The wrapper
+and its SDC were kept outside the repository.
 
 | Step | Recovery slack (ns) | Removal slack (ns) | Reset net |
 |---|---|---|---|
 | after the fanout-16 buffering | +13.484 | +2.061 | 60 pins on the synchronizer flop |
 | after the pre-placement repair | +14.698 | +0.726 | the flop, a four-times buffer and eight-times buffers of fanout 8 |
+
+The worst setup path of each unit in the same `make synth` run is given
+below.
 
 | Unit (pair 0 for the per-pair units) | Worst setup slack (ns) | Endpoint |
 |---|---|---|
@@ -308,21 +279,16 @@ outside the repository.
 | `u_phase_input` | +10.288 | `seq_phase[0]` |
 | `u_deskew` | +13.996 | `dsk_pcs_soft[10]` |
 
-The gate-level checks run the six netlists of `make synth` in
-Icarus, with the PDK's cell models at zero delay. The compile of the whole
-design peaks at 16.6 GB, so `GATE_MEMORY_GB` is 20 by default. `make
-gate_reset` passes on the netlists of the tenth run: from an all-X start
-every output held its reset value in reset and every output bit was known in
-the 32 cycles after the release (compile 154 s at a peak of 16.9 GB, run
-190 s, on 8 cores shared with other runs). `make gate_sim`
-with `smoke` (seed 1, 233 cycles) has not finished on any netlist. On the
-fourth run's netlist the replay had checked about 60 cycles with no mismatch
-when it was stopped, at about 16 s of processor time per cycle. On the fifth
-run's netlist it compiled in 353 s (peak 16.6 GB) and had passed cycle 150 but not
-cycle 170 of the trace after 2 hours 20 minutes on a machine loaded with layout and CI
-runs. Its log was still empty, because vvp buffered its output into the pipe
-of make, so nothing can be said of mismatches in that run. The replay
-testbench now flushes its progress lines (see the known issues).
+The gate-level checks run the six netlists of `make synth` in Icarus, with
+the PDK's cell models at zero delay. At commit `@GATE_COMMIT@`, `make
+gate_reset` passes. From an all-X start every output held its reset value in
+reset, and every output bit was known in the 32 cycles after the release.
+The compile took 154 s at a peak of 16.9 GB and the run 190 s, on 8 cores
+shared with other runs. Because of that peak, `GATE_MEMORY_GB` is 20 by
+default. `make gate_sim` has not finished a replay of `smoke` (seed 1, 233
+cycles) on any netlist, so no top-level test has been replayed in full at
+gate level (see the known issues). The replay testbench flushes its
+progress lines to the log as it runs.
 
 ### Layout
 
@@ -343,21 +309,28 @@ parasitics, and a clock other than 16 ns in the final constraints.
 | Unit | Size laid out | Full size | Why the size represents the unit |
 |---|---|---|---|
 | `bgt_agc`, `bgt_deskew`, `bgt_tx_history`, `bgt_apb_regs`, `bgt_timing` | full | about 400 to 11,000 cells each | laid out whole |
-| `bgt_seq_average` | one of the twelve averages of the sequencer | `bgt_seq`, about 54,000 cells, with no size parameter | the averages hold 47,000 of those cells and the paths that failed in the first `make synth` run. The schedule, status and overload logic around them is not laid out |
+| `bgt_seq_average` | one of the twelve averages of the sequencer | `bgt_seq`, about 54,000 cells, with no size parameter | the averages hold 47,000 of those cells and the worst setup path of the sequencer in `make synth`. The schedule, status and overload logic around them is not laid out |
 | `bgt_echo_canceller` | `TAPS 20` (20 terms) | 128 taps, about 135,000 cells | the same filter, bank and update engine in five whole groups of four taps. The first tree stage (symbol select and three adder levels) and the last (one adder level and the output shift) are as deep as at full size, and the second stage has one adder level instead of three |
 | `bgt_next_canceller` | `TAPS 8` (24 terms) | 48 taps per filter, 144 terms, about 149,000 cells | the three filters and their shared update engine, with the first tree stage as at full size. The second stage has one adder level instead of three and the last one instead of two |
 | `bgt_dfe_slicer` | `TAPS 5` | 12 taps, about 35,000 cells | the lookahead loop (five candidates per symbol, chained across both symbols) and the slicer do not depend on the tap count. The early sum of held decisions has two or three terms instead of nine or ten, so that stage is shorter than at full size |
 | `bgt_ffe` | `TAPS 3 CURSOR 1` | 16 taps, about 189,000 cells | the smallest size with a tap on each side of the cursor, and about 38,000 cells. The 10x14 multipliers, the gain trim and its update are as at full size, and the tap sum has two adder levels instead of four |
 
-Every unit output is a register, so a path between units runs from the
-source register over a net across the block into the receiving unit. The
-SDC charges a quarter of the cycle to that net at each end, and it
-references those delays to the clock pin of a register in the unit, so the
-clock tree of a unit is not seen as a hold violation at every input. The APB
-ports are timed as at the block boundary. The flow may add hold buffers
-beyond its default limit of 20 percent of the instances
+Every unit output but one (below) is a register, so a path between units
+runs from the source register over a net across the block into the
+receiving unit. The SDC charges a quarter of the cycle to that net at each
+end, and it references those delays to the clock pin of a register in the
+unit, so the clock tree of a unit is not seen as a hold violation at every
+input. The APB ports are timed as at the block boundary. The flow may add
+hold buffers beyond its default limit of 20 percent of the instances
 (`syn/pnr_repair.tcl`), because most stages of the deskew and TX history
 delay lines are register-to-register paths that need one.
+
+The register block's next slicer mode (`reg_top_slicer_mode_next`) is the
+one unit output that is not a register. It is decoded from the APB write of
+the same cycle and feeds the slicer-set flops of the top level through one
+gate, so `syn/pnr.sdc` times it as an APB output. With the 12 ns output
+delay of a registered unit output, the layout of the same RTL missed setup
+on that port by 2.759 ns at the slow corner and 1.792 ns at the fast corner.
 
 The `rst_n` input of a unit is the synchronized reset. Its release is
 launched by the synchronizer flop of the block (`bgt_reset_sync`) on `clk`,
@@ -369,10 +342,10 @@ them. `syn/pnr_signoff.tcl` also writes the worst path of the asynchronous
 path group of each corner as separate recovery and removal figures, and it
 writes an error line instead if the checks are off or the path found is not
 of that check. Before placement the reset is one unbuffered net to every
-reset pin. When the floorplan step of `bgt_apb_regs` was run with the
-checks on, that net missed recovery by up to 15.3 ns, and the setup repair
-found 2,095 violating endpoints, all of them reset pins that it cannot mend,
-so `syn/pnr_repair.tcl` turns the two checks off in that step. Global
+reset pin, so `syn/pnr_repair.tcl` turns the two checks off in the
+floorplan step. With the checks on, that net missed recovery by up to
+15.3 ns in the floorplan of `bgt_apb_regs`, and the setup repair found 2,095
+violating endpoints, all of them reset pins that it cannot mend. Global
 placement buffers the net in its own `repair_design`, and every stage from
 there on times the checks.
 
@@ -387,77 +360,63 @@ Each unit runs in a clean folder under `PNR_WORK` (`build/pnr` by default),
 `PNR_JOBS` units at a time on `PNR_CORES` cores each (2 and 2 by default).
 
 The figures below come from `make pnr` on a machine shared with other runs,
-read by `syn/bgt_pnr_report.py`, with the reset timed. `bgt_echo_canceller`,
-`bgt_next_canceller`, `bgt_ffe` and `bgt_apb_regs` have the RTL of the
-current revision: the cancellers with the output shift of -4 to 3, the FFE
-with the second start and the registers with the collapse registers. The
-cancellers ran in one `make pnr` with `PNR_JOBS=2` on 2 cores each, the
-FFE alone on 4 cores and the register block alone on 6 cores, the
-cancellers and the FFE before the last changes of the package, which add
-fields to structures that these units do not use. `bgt_timing`, `bgt_deskew`,
-`bgt_agc` and `bgt_tx_history` have the RTL of earlier revisions. Their own
-files are those of the current revision, and the package differs only in
-constants and structure fields that they do not use. `bgt_seq_average` and
-`bgt_dfe_slicer` were not run again. Slacks are in ns at
-16 ns, cells and area count every cell of the routed layout except fill and
-decap cells, and the run time is the sum of the wall times of the unit's
+read by `syn/bgt_pnr_report.py`, with the reset timed. The Commit column
+gives the revision whose RTL and flow files each unit was laid out from. The
+unit's own RTL files there are those of the current revision. The package
+differs only in constants and structure fields that the unit does not use,
+and `syn/pnr.sdc` differs only by the exception for
+`reg_top_slicer_mode_next`, a port of the register block alone.
+`bgt_apb_regs` was laid out from the current package and SDC. The
+cancellers ran in one `make pnr` with `PNR_JOBS=2` on 2 cores each, the FFE
+alone on 4 cores and the register block alone on 6 cores. Slacks are in ns
+at 16 ns, cells and area count every cell of the routed layout except fill
+and decap cells, and the run time is the sum of the wall times of the unit's
 flow steps.
 
-| Unit | Size | Cells | Area (um2) | Setup slow | Hold slow | Recovery slow | Removal slow | Setup fast | Hold fast | Recovery fast | Removal fast | Unrouted nets | Router DRC | Run time | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `bgt_deskew` | full | 678 | 15,520 | 2.558 | 0.434 | 9.555 | 0.795 | 3.162 | 0.181 | 10.824 | 0.486 | 0 | 0 | 18 min | pass |
-| `bgt_agc` | full | 2,010 | 23,025 | 2.201 | 0.477 | 10.054 | 0.768 | 3.165 | 0.195 | 11.005 | 0.479 | 0 | 0 | 49 min | pass |
-| `bgt_tx_history` | full | 2,124 | 43,491 | 2.397 | 0.455 | 8.461 | 0.928 | 3.098 | 0.187 | 10.379 | 0.534 | 0 | 0 | 22 min | pass |
-| `bgt_timing` | full | 10,591 | 112,928 | 1.836 | 0.463 | 8.211 | 0.894 | 3.151 | 0.210 | 10.274 | 0.537 | 0 | 0 | 49 min | pass |
-| `bgt_apb_regs` | full | 13,674 | 243,316 | 1.724 | 0.399 | 6.612 | 1.507 | 3.079 | 0.172 | 9.638 | 0.774 | 0 | 0 | 31 min | pass |
-| `bgt_echo_canceller` | `TAPS 20` | 20,642 | 231,164 | 0.505 | 0.454 | 7.158 | 1.417 | 3.157 | 0.190 | 9.850 | 0.695 | 0 | 0 | 133 min | pass |
-| `bgt_next_canceller` | `TAPS 8` | 22,646 | 256,355 | 0.536 | 0.440 | 7.198 | 1.358 | 3.249 | 0.187 | 9.877 | 0.697 | 0 | 0 | 143 min | pass |
-| `bgt_ffe` | `TAPS 3 CURSOR 1` | 30,216 | 324,720 | 0.637 | 0.417 | 7.017 | 2.191 | 3.069 | 0.195 | 9.791 | 1.021 | 0 | 0 | 55 min | pass |
-| `bgt_seq_average` | one average | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
-| `bgt_dfe_slicer` | `TAPS 5` | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
+| Unit | Size | Commit | Cells | Area (um2) | Setup slow | Hold slow | Recovery slow | Removal slow | Setup fast | Hold fast | Recovery fast | Removal fast | Unrouted nets | Router DRC | Run time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bgt_deskew` | full | `a8e12a4` | 678 | 15,520 | 2.558 | 0.434 | 9.555 | 0.795 | 3.162 | 0.181 | 10.824 | 0.486 | 0 | 0 | 18 min | pass |
+| `bgt_agc` | full | `a8e12a4` | 2,010 | 23,025 | 2.201 | 0.477 | 10.054 | 0.768 | 3.165 | 0.195 | 11.005 | 0.479 | 0 | 0 | 49 min | pass |
+| `bgt_tx_history` | full | `a8e12a4` | 2,124 | 43,491 | 2.397 | 0.455 | 8.461 | 0.928 | 3.098 | 0.187 | 10.379 | 0.534 | 0 | 0 | 22 min | pass |
+| `bgt_timing` | full | `b132fde` | 10,591 | 112,928 | 1.836 | 0.463 | 8.211 | 0.894 | 3.151 | 0.210 | 10.274 | 0.537 | 0 | 0 | 49 min | pass |
+| `bgt_apb_regs` | full | `995b467` | 13,674 | 243,316 | 1.724 | 0.399 | 6.612 | 1.507 | 3.079 | 0.172 | 9.638 | 0.774 | 0 | 0 | 31 min | pass |
+| `bgt_echo_canceller` | `TAPS 20` | `2a181a8` | 20,642 | 231,164 | 0.505 | 0.454 | 7.158 | 1.417 | 3.157 | 0.190 | 9.850 | 0.695 | 0 | 0 | 133 min | pass |
+| `bgt_next_canceller` | `TAPS 8` | `2a181a8` | 22,646 | 256,355 | 0.536 | 0.440 | 7.198 | 1.358 | 3.249 | 0.187 | 9.877 | 0.697 | 0 | 0 | 143 min | pass |
+| `bgt_ffe` | `TAPS 3 CURSOR 1` | `2a181a8` | 30,216 | 324,720 | 0.637 | 0.417 | 7.017 | 2.191 | 3.069 | 0.195 | 9.791 | 1.021 | 0 | 0 | 55 min | pass |
+| `bgt_seq_average` | one average | - | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
+| `bgt_dfe_slicer` | `TAPS 5` | - | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
 
 The detailed router of `bgt_timing` reported 8,996 violations after its
 first pass, 4,955, 4,780, 422 and 16 after the next four and none after the
 eighth. The repair of two antenna violations that followed was routed again
 from 49 violations to none, with the router's default settings.
 
-Earlier runs that did not finish are listed below with the stage they
-reached and their figures after global routing, which are estimates and not
-sign-off figures. They were made on the RTL of earlier revisions with `rst_n`
-as a false path, so they contain no recovery or removal check. Every worst
-setup path in the table is at the slow corner, and every hold slack is
-+0.20 ns or more. The cancellers and the FFE have since passed on the current
-RTL (table above), so their rows only record the earlier attempts. The DFE was
-laid out twice, the second time with the rounding of the LMS steps
-restructured (below), and its second run, on 3 cores, was still routing when
-these figures were taken.
+The last runs of the two units that have not finished are listed below with
+the stage they reached and their figures after global routing, which are
+estimates and not sign-off figures. They were made on the RTL of earlier
+revisions with `rst_n` as a false path, so they contain no recovery or
+removal check. Both worst setup paths are at the slow corner, and every hold
+slack is +0.20 ns or more. The `bgt_dfe_slicer` run, on 3 cores, was still
+routing when its figures were taken.
 
 | Unit | Cells | Setup slack (ns) | Worst path | Cells on the path | Stage reached |
 |---|---|---|---|---|---|
 | `bgt_seq_average` | 6,223 | -3.500 | `pair_avg_sample[1]` to `avg_seq_value[3]` | 88, 50 of them buffers | first pass of detailed routing (3,829 violations), then stopped |
-| `bgt_echo_canceller` | 20,120 | +0.011 | `reg_ec_adapt_step[2]` to `u_bank.cbk_lms_coef[459]` | 32, 7 of them buffers | first run 70 percent of the first detailed-routing pass (11,096 violations) after 3 hours, second run 20 percent of it |
-| `bgt_next_canceller` | 23,766 | +0.005 | `reg_nx_adapt_step[0]` to `u_bank.cbk_lms_coef[506]` | 32, 8 of them buffers | first run 50 percent of the first pass (6,752 violations) after 3 hours, second run 10 percent of it |
-| `bgt_ffe` | 29,879 | -0.078 | `dfe_ffe_error[19]` to `u_tap_bank.bank_lms_stored[54]` | 50, 11 of them buffers | 70 percent of the first pass (8,278 violations) after 3 hours, then stopped |
-| `bgt_dfe_slicer`, first run | 17,301 | -0.034 | `reg_dfe_adapt_step[0]` to `u_coef_bank.bank_lms_stored[18]` | 42, 11 of them buffers | start of detailed routing, then stopped |
-| `bgt_dfe_slicer`, LMS step rounding restructured | 17,391 | +0.003 | `reg_dfe_adapt_step[0]` to `u_lms.lms_reg_clamp[1]` | 37, 7 of them buffers | third pass of detailed routing (19,783 and 11,979 violations after the first two) |
+| `bgt_dfe_slicer` | 17,391 | +0.003 | `reg_dfe_adapt_step[0]` to `u_lms.lms_reg_clamp[1]` | 37, 7 of them buffers | third pass of detailed routing (19,783 and 11,979 violations after the first two) |
 
-`bgt_seq_average` fails setup in its own logic from placement on (-2.42 ns
-after global placement, -1.78 ns after the clock tree), so its run was
-stopped to free the cores for `bgt_dfe_slicer`. Its path and the FFE path are
-listed in the known issues. The canceller and DFE paths start at the
-adaptation step, which the sequencer changes between TRAINING steps while
-the filter adapts, so they are timed as single-cycle paths. In the
-restructured LMS step rounding (`bgt_lms_delta`), the steps of the negative
-codes are rounded from the negated error instead of being negated after
-rounding, which takes a carry chain off the path from the late step input.
-Round to nearest even is odd-symmetric, so every output bit is the same. A
-SymbiYosys miter of the old and new module proved this at ERROR_SHIFT 10, the
-value of every instance (and at 0 and 11), and a deliberately wrong version
-failed it. The miter was run
+`bgt_seq_average` fails setup in its own logic from global placement on
+(-2.42 ns there). Its path is described in the known issues. The adaptation
+step inputs of the cancellers and the DFE are timed as single-cycle paths,
+because the sequencer changes the step between TRAINING steps while the
+filter adapts.
+
+The LMS step rounding (`bgt_lms_delta`) rounds the steps of the negative
+codes from the negated error, which keeps a carry chain off the path from
+the late step input. Round to nearest even is odd-symmetric, so every output
+bit equals that of negating the rounded step. A SymbiYosys miter of the two
+forms proved this at ERROR_SHIFT 10, the value of every instance (and at 0
+and 11), and a deliberately wrong version failed it. The miter was run
 outside the repository and is not a make target.
-`bgt_apb_regs` was laid out from the address decode registered in the
-setup phase. Before that change it missed setup by 0.11 ns after global
-routing on its combinational read path.
 
 ## Repository
 
@@ -478,37 +437,37 @@ routing on its combinational read path.
 
 | Issue | Reason |
 |---|---|
-| The follower's equalizer can still stall in TRAINING step 7 with every pair below the MSE gate, depending on the stimulus (`follower_reset` listed: 0 m, partner at +150 ppm, pairs between -2 and 10 dB until its 80,000-cycle limit) | the MSE gate keeps a pair from training its FFE on wrong decisions, and with it `startup_follower_0m`, `data_transition`, `data_transition_full_scale`, `follower_reset_50m` and `phase_wraps_50m` now pass, but when the blind echo steps leave every pair below the gate the cancellers alone must lift it, and with this stimulus they do not. The start-up study saw the same in 3 of 6 followers at -150 ppm with the frequency at its limit, and 14 of the 192 followers at 0 and 50 m of the follower grid stalled in step 7 with pairs below the gate. The coast rule of review case 45 (the loop also coasting while every pair is gated) freed 6 of those 14 in the study but made one start-up that passes without it stall, and left 3 of the 4 windups to FREQ_LIMIT. With another stimulus the start-ups that it changed pass or fail alike with and without it, so it is not taken |
+| The follower's equalizer can stall in TRAINING step 7 with every pair below the MSE gate, depending on the stimulus (`follower_reset` listed: 0 m, partner at +150 ppm, pairs between -2 and 10 dB until its 80,000-cycle limit) | the MSE gate keeps a pair from training its FFE on wrong decisions, and with it `startup_follower_0m`, `data_transition`, `data_transition_full_scale`, `follower_reset_50m` and `phase_wraps_50m` pass, but when the blind echo steps leave every pair below the gate the cancellers alone must lift it, and with this stimulus they do not. The start-up study saw the same in 3 of 6 followers at -150 ppm with the frequency at its limit, and 14 of the 192 followers at 0 and 50 m of the follower grid stalled in step 7 with pairs below the gate. The coast rule of review case 45 (the loop also coasting while every pair is gated) freed 6 of those 14 in the study but made one start-up that passes without it stall, and left 3 of the 4 windups to FREQ_LIMIT. With another stimulus the start-ups that it changed pass or fail alike with and without it, so it is not taken |
 | The follower at 100 m stays in SILENT: pair 1 stays near 12 dB and pair 2 near 18 dB with the loop locked (`startup_follower_100m` listed) | the loop picks one phase for all four pairs, and a pair whose pulse then has two nearly equal samples at its peak starts with a closed eye, as for the leader below |
 | The leader does not reach OK at 100 m (`startup_leader_100m`, `startup_snr_100m`, `phase_leader_100m_16`, `phase_leader_100m_80` listed), and neither does the follower (`startup_follower_100m`, `phase_follower_100m_0`, `phase_follower_100m_48`) | a pair whose sampling phase puts two nearly equal samples at its pulse peak has a deep null of its folded spectrum at half the symbol rate (-29 dB and deeper at 100 m in the study), which a symbol-spaced FFE cannot fill. Decision-directed acquisition from that closed eye falls into the state of least output power, in the double-precision model as in the block, and with one AFE phase for the four pairs and the skew of every pair, some pair lands there at most phases. Per-pair FFE start values, output-power normalization, a constant-modulus error and per-pair timing qualification did not free these pairs in the model, and a tilted FFE start halved the stuck pairs at 100 m but made 50 m worse. Freeing them needs a sampling phase per pair, a fractionally spaced FFE or reference-directed training, which the architecture does not have |
 | The leader's start-up at 0 m is sensitive to the timing of the status rules. With the sequencer averages delayed by one cycle (a timing fix tried and not taken), the second leader start of `role_change` (after a start as follower) stalled in TRAINING step 14 with pair 0 near 6 dB while pairs 1 to 3 reached 38 to 40 dB, and every other start-up test passed | it is the closed-eye state of the 100 m start-ups above, which one AFE phase for the four pairs leaves open at 0 m as well. The design as it is passes `role_change`, but the margin against this state is not known |
 | The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m` listed) | at 50 m the model's own runs do not settle within 65,536 DATA cycles, so they are no reference. At 100 m pairs 0 and 2 of the block end 6 to 9 dB below the model. Quantizing one node at a time in the model (every coefficient's used and stored width, the error LSB, the ADC) leaves the end SNR within 0.7 dB, while the double-precision model itself ends pair 0 or 2 7 to 10 dB low in 6 of 10 stimulus seeds of the same schedule, so the loss is the closed-eye start above, not a number format |
-| `make gate_sim` has not completed a replay on the netlist of `make synth`. The replay of `smoke` (233 cycles) on the fourth run's netlist had checked about 60 cycles with no mismatch when it was stopped, and on the fifth run's netlist it had passed cycle 150 but not cycle 170 after 2 hours 20 minutes, with its output still buffered. No test with loaded or adapting coefficients has been replayed | run time. Icarus needs 16 s or more of processor time per cycle of the 2.1-million-cell netlist, so `smoke` takes an hour or more after the netlist has loaded, and `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 40 hours. The compile peaks at 16.6 GB, so both gate-level targets need a machine with about 20 GB free |
+| `make gate_sim` has not completed a replay on any netlist of `make synth`, and no test with loaded or adapting coefficients has been replayed. On the netlists of earlier revisions one replay of `smoke` (233 cycles) had checked about 60 cycles with no mismatch when it was stopped, and another, compiled in 353 s at a peak of 16.6 GB, had passed cycle 150 but not cycle 170 after 2 hours 20 minutes on a machine loaded with layout and CI runs. Its log was empty because vvp buffered its output into the pipe of make, so nothing is known of mismatches in that run | run time. Icarus needs 16 s or more of processor time per cycle of the 2.1-million-cell netlist, so `smoke` takes an hour or more after the netlist has loaded, and `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 40 hours. Because of the compile, both gate-level targets need a machine with about 20 GB free |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps. The block matches the reference model bit for bit |
 | The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only, and its start-up times are not compared with the block's in a test |
-| The whole block has not been laid out, so its timing after placement is known only unit by unit. Before placement the tenth `make synth` run keeps +1.099 ns at the slow corner, in the sequencer's MSE average, only just above the 1 ns that placement and wires need | a layout of about two million cells is far beyond one run of the flow. The earlier miss on the timing loop's frequency update (+0.165 ns in the seventh run, -0.057 ns in the eighth) is closed by the registered slicer set, and the loop keeps +4.977 ns |
+| The whole block has not been laid out, so its timing after placement is known only unit by unit. Before placement the worst setup slack of `make synth` at the slow corner is only just above the 1 ns that placement and wires need (see the synthesis result) | a layout of about two million cells is far beyond one run of the flow |
 | The follower's timing loop responds weakly in DATA, so a step of the partner's clock from -150 to +150 ppm makes it decide wrongly from about 240 cycles after the step and drops the status 2,530 cycles after it (`clock_step_50m`, `phase_wraps` listed) | the detector gives only 14 to 19 units per code in DATA, against about 230 from the tap-term slope that the specification states, because the DFE's first tap takes up the change of the first postcursor that the Mueller-Muller term sees and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that gives a loop time constant of about 2,700 cycles, and in the 550 cycles after the step `I` moves only from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step, so the testbench is not at fault |
 | The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the weak loop response above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from pair 3, which was still converging at OK |
-| The 100 m start-ups from programmed phases fail at every phase run so far (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles. Before the collapse restart pair 0 stayed near 7.4 dB (near 16.9 dB with the schedule before the leader's canceller shifts changed, below the 18 dB OK threshold), and with it the schedule goes back from step 14 to step 12 repeatedly and pairs 0 and 3 end near 6 dB. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
-| The start-up study has not run its whole grid with one register set. Its leader half has run with the accepted set at 18 of its 144 points, and its follower half has run in full with the accepted set | time. With the accepted set (MSE gate, 18 dB OK threshold, 8,192-cycle hold) 157 of the 192 followers at 0 and 50 m pass, and none of the 96 at 100 m, which stay in SILENT. Of the others at 0 and 50 m, 14 stay in SILENT (10 of them with the frequency at FREQ_LIMIT), 14 stall in TRAINING step 7 with pairs below the gate (4 with the frequency at FREQ_LIMIT), one stalls in step 3 and 6 enter DATA and make decision errors, at least 4 of them on a pair that decides the negated symbols (below). These figures come from the cycle model before its step timing was mended |
-| The double-precision cycle model of the start-up study (`PortBatch` in `dv/scripts/bgt_lms_model.py`) now takes the timing and gain-loop modes from the step held in the cycle, but no grid has been run with exactly this form | time. With a model that took both modes one cycle early, and then with one that took them as now and also pipelined its averages by one cycle (tried in the block and not taken, below), 76 of the 96 followers at 0 and 50 m near full scale passed in both runs, with 18 outcomes changing both ways because the shared stimulus diverges from the first step change |
-| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair can keep that pair near 6 dB, so that it does not reach OK. In the start-up study's cycle model this still happens in 11 of 48 leaders at 0 and 50 m with the collapse restart, against 19 without it | decision-directed acquisition from a closed eye falls into the state of least output power. The schedule adapts the leader's cancellers at shift 10 in steps 10 and 12 and acquires the gain trim in a 64-unit step 11, which passes the two reported 50 m cases (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`). A summed FFE start (tap `P-1` at 1.25) left the same pairs near 6 dB in 27 of the 30 study leaders that failed with both starts (see the test plan), so it is not in the design. The collapse restart of step 14 now starts such a pair again from its other FFE start, and `closed_eye_restart_0m_leader`, which failed with every schedule tried before, passes (see the measured results). With the rule in its specified form the study passes 37 of the 48 leaders at 0 and 50 m (29 without it) and 5 of the 24 at 100 m (2 without it), and the reported start at 261,470 symbols (see the test plan). Nine of the 11 failures at 0 and 50 m are 50 m start-ups at the nominal level, and one 50 m start-up near full scale enters DATA with 8 wrong decisions on one pair |
+| The 100 m start-ups from programmed phases fail at every phase that has been run (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles. Its schedule goes back from step 14 to step 12 repeatedly, and pairs 0 and 3 end near 6 dB. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
+| The start-up study has not run its whole grid with one register set. Its leader half has run with the accepted set at 18 of its 144 points, and its follower half has run in full with the accepted set | time. With the accepted set (MSE gate, 18 dB OK threshold, 8,192-cycle hold) 157 of the 192 followers at 0 and 50 m pass, and none of the 96 at 100 m, which stay in SILENT. Of the others at 0 and 50 m, 14 stay in SILENT (10 of them with the frequency at FREQ_LIMIT), 14 stall in TRAINING step 7 with pairs below the gate (4 with the frequency at FREQ_LIMIT), one stalls in step 3 and 6 enter DATA and make decision errors, at least 4 of them on a pair that decides the negated symbols (below). These figures come from an earlier form of the cycle model, which took the timing and gain-loop modes one cycle early |
+| The double-precision cycle model of the start-up study (`PortBatch` in `dv/scripts/bgt_lms_model.py`) takes the timing and gain-loop modes from the step held in the cycle, and no grid has been run with exactly this form | time. Two close forms were run, one that took both modes one cycle early and one that took them from the held step but pipelined its averages by one cycle (tried in the block and not taken, below). In both, 76 of the 96 followers at 0 and 50 m near full scale passed, with 18 outcomes changing both ways because the shared stimulus diverges from the first step change |
+| A leader whose fixed phase puts two nearly equal samples at the pulse peak of one pair can keep that pair near 6 dB, so that it does not reach OK. In the start-up study's cycle model this happens in 11 of 48 leaders at 0 and 50 m with the collapse restart, against 19 without it | decision-directed acquisition from a closed eye falls into the state of least output power. The schedule adapts the leader's cancellers at shift 10 in steps 10 and 12 and acquires the gain trim in a 64-unit step 11, which passes the two reported 50 m cases (`closed_eye_leader_50m`, `closed_eye_leader_50m_afe2`). A summed FFE start (tap `P-1` at 1.25) left the same pairs near 6 dB in 27 of the 30 study leaders that failed with both starts (see the test plan), so it is not in the design. The collapse restart of step 14 starts such a pair again from its other FFE start, and with it `closed_eye_restart_0m_leader` passes (see the measured results). With the rule in its specified form the study passes 37 of the 48 leaders at 0 and 50 m (29 without it) and 5 of the 24 at 100 m (2 without it), and the reported start at 261,470 symbols (see the test plan). Nine of the 11 failures at 0 and 50 m are 50 m start-ups at the nominal level, and one 50 m start-up near full scale enters DATA with 8 wrong decisions on one pair |
 | The windup restart acts in SILENT only, so a follower whose frequency winds up to FREQ_LIMIT in TRAINING step 7 stays there (one of the 96 followers at 0 and 50 m in the start-up study). The study's grid shows no gain from the rule (80 of 96 pass with and without it) | the follower's TRAINING steps do not acquire, and a maxwait restart in TRAINING keeps `I`. The study's cycle model stops a follower after 32,768 cycles in SILENT, before a restarted acquisition can qualify. With 98,304 cycles allowed, three of the four points where the rule fired pass with it and none without it (see the test plan) |
 | Three reported start-up failures did not show in the testbench: a follower at -150 ppm with a pair at +0.73 UI, a follower at -150 ppm after a leader start at 0 m, and a follower at 50 m with two pairs near +0.72 UI (`closed_eye_sign_50m_minus`, `closed_eye_restart_0m`, `closed_eye_follower_50m` pass). In each run the follower's timing loop moved the named pair off its closed eye within SILENT | the tests keep the reported settings and their first seeds, and they show one draw of the stimulus each |
 | Every APB transfer draws from the testbench's shared random source, so adding a register read to a test changes its stimulus. `closed_eye_sign_50m` shows the negated pair with seed 621 and not with 521 | one seed per test shows one draw of a stimulus-dependent start-up |
 | The header names the RETRAIN bit `BGT_RETRAIN_COLD`, although RETRAIN keeps the timing loop and the gain code | renaming it changes the software interface |
-| CI has been timed on 8 cores only. The last clean-clone `.ci/run` took 35.0 minutes there with `make synth` and a layout on the same cores (`make test` 1,657 s, `make mutants` 390 s, lint, elab, formal and coverage under a minute each). An earlier revision took 24.9 minutes with no other run, within the half hour it aims at, and 44.1 minutes under a heavier load. On 2 cores it is likely to take about twice that | the top-level tests dominate. `clock_step_50m`, `clock_drift` and the four phase tests add about 860 s of simulation, and no test is shortened to save time |
+| CI has been timed on 8 cores only, and the last clean-clone `.ci/run` shared them with other runs (see [Getting started](#getting-started)). An earlier revision took 24.9 minutes with no other run, within the half hour it aims at, and 44.1 minutes under a heavier load. On 2 cores it is likely to take about twice that | the top-level tests dominate. `clock_step_50m`, `clock_drift` and the four phase tests add about 860 s of simulation, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop, and no TRAINING step acquires. The specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | the specification states it, and TARGET is 0 at reset |
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
-| `make pnr` has not passed every unit. `bgt_seq_average` fails setup and `bgt_dfe_slicer` has not finished detailed routing in two runs. The other eight pass with the reset timed, `bgt_echo_canceller`, `bgt_next_canceller` and `bgt_ffe` for the first time | run time for the DFE, which has about 17,000 cells and 1.2 m of wire after global routing at five taps, and on 2 or 3 cores of a shared machine its detailed router had not finished after 1.5 to 3 hours. The cancellers took 2.2 and 2.4 hours and the FFE about an hour. `bgt_seq_average` is described below. `bgt_apb_regs` missed setup by 2.759 ns (slow) and 1.792 ns (fast) in a first layout of the current RTL, on its new output `reg_top_slicer_mode_next`, which is combinational from the APB inputs and got the 12 ns output delay of a registered unit output. `syn/pnr.sdc` now times that one port as an APB output, with its reason, and the unit passes |
-| `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer keeps +1.12 ns there. Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
-| `bgt_dfe_slicer` at 5 taps has no sign-off figure. It missed setup by 0.034 ns after global routing from the adaptation step input (`reg_dfe_adapt_step[0]`) to the tap bank, and meets it by only +0.003 ns with the LMS step rounding restructured, now on the path from the same input to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
+| `make pnr` has not passed every unit. `bgt_seq_average` fails setup and `bgt_dfe_slicer` has not finished detailed routing in two runs. The other eight pass with the reset timed | run time for the DFE, which has about 17,000 cells and 1.2 m of wire after global routing at five taps, and on 2 or 3 cores of a shared machine its detailed router had not finished after 1.5 to 3 hours. `bgt_seq_average` is described below |
+| `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer meets the clock there (see the unit table). Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
+| `bgt_dfe_slicer` at 5 taps has no sign-off figure. Its last run meets setup after global routing by only +0.003 ns, from the adaptation step input (`reg_dfe_adapt_step[0]`) to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
 | The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
-| Synthesized area is large (2,149,509 cells in the tenth `make synth` run) | no area target is set |
+| Synthesized area is large (see the cell count of `make synth`) | no area target is set |
 | The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the follower then waits for a maxwait expiry, after the start-up target (review case 46). The leader restarts such a pair by the collapse restart after SLOW cycles |
 | Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed. Writing a result variable in those functions and returning it once would make them count |
-| Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not yet in the SDC's clock uncertainty |
+| Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not in the SDC's clock uncertainty |
