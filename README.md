@@ -66,14 +66,14 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
   training and idle, selected by the training phase or forced by register.
 - Deskew of 0 to 8 symbols per pair.
 - Programmable 2-tap partial-response shaper on the DAC words.
-- LMS adaptation of every echo, NEXT, FFE and DFE coefficient and of the gain
-  trim, round-robin in the cancellers (every tap every fourth symbol), from the
+- LMS adaptation of every echo, NEXT and DFE coefficient, of every FFE tap but
+  the main tap, which only an APB load changes, and of the gain trim, round-robin in the cancellers (every tap every fourth symbol), from the
   slicer error or, for echo and NEXT, the residual. Updates round to nearest
   even, so a zero-mean error leaves no drift. The updates of both symbols of a
   cycle equal the serial definition bit for bit.
 - Start-up sequencer: the IDLE, SILENT, TRAINING and DATA phases of PHY control,
-  a 16-step schedule per role in registers (adaptation mask, step shifts, error
-  source, timing and gain-loop modes), far-end detection for the leader, MSE,
+  a schedule of 16 steps in registers with a first step per role and phase
+  (adaptation mask, step shifts, error source, timing and gain-loop modes), far-end detection for the leader, MSE,
   signal and residual averages per pair, Loc_rcvr_status with hold times and
   thresholds per symbol set, minwait and maxwait, warm and cold restart, a
   retrain command, an overload hold-off that follows each rail sample
@@ -92,8 +92,8 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
   adapts; the detector sum and the scaled error registered ahead of the loop
   update; a second-order loop with acquire and track gains, a frequency
   limit, a modular phase with 16 fraction bits, a command slewed one code per
-  cycle, slips counted each way. The loop coasts while every counted pair
-  fails. The leader holds its programmed phase.
+  cycle, slips counted each way. In TRACK the loop coasts while every pair
+  that both TIMING_PAIRS and STATUS_PAIRS count fails. The leader holds its programmed phase.
 - AFE gain loop on windowed peak magnitude, with rail steps after three
   windows of rail hits, and each code step compensated in the gain trim.
 - APB4 registers: configuration, status, adaptation and schedule, indirect read
@@ -113,8 +113,10 @@ ports, the AFE contract and the registers.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
 and SciPy, SymbiYosys with yices and bitwuzla for the proofs, eqy for two rows
-of `make mutants`, and for synthesis the OpenROAD flow scripts in `$FLOW_HOME`
-with the ihp-sg13g2 platform.
+of `make mutants`, for synthesis and layout OpenROAD on PATH and the OpenROAD
+flow scripts in `$FLOW_HOME` with the ihp-sg13g2 platform, and for the
+gate-level targets Icarus Verilog (`iverilog`, `vvp`) and the ihp-sg13g2 cell
+models under `$PDK_ROOT`.
 
 | Command | What it does |
 |---|---|
@@ -122,7 +124,7 @@ with the ihp-sg13g2 platform.
 | `make coverage` | line and branch coverage of the RTL over the last `make test` (which it runs first if it has no data) against 90%, and the hit count of every cover point, as described in the test plan |
 | `make lint` | Verilator `-Wall` and slang on the whole design and every unit |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the deskew, phase command, event counter, APB slave and DFE lookahead |
+| `make formal` | SymbiYosys proofs of the deskew, phase command, event counter, APB slave, DFE tap range and DFE lookahead |
 | `make synth` | synthesis of the full design for IHP SG13G2 and timing at the slow corner |
 | `make -C dv study` | the start-up study in the double-precision cycle model of the whole port over its grid of roles, lengths, phases, seeds, clock offsets and levels, not in CI (about two hours on 3 processes for the full grid) |
 | `make pnr` | layout of the units with the OpenROAD flow, timed at the slow and fast corners (`PNR_UNITS` selects units) |
@@ -152,7 +154,7 @@ The figures come from `make test` runs of the current design (seeds of
 `dv/tests/bgt_test_list.txt`). The start-up figures are the same in the logs
 of the last clean-clone `.ci/run`.
 
-| Figure | Target (specification) | Measured | Make target |
+| Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Slicer SNR at 0 m with ideal coefficients, against the double model | within 0.5 dB | -0.21 to -0.05 dB (39.3 to 39.9 dB) | `make test` (`snr_0m`) |
 | Line and branch coverage of the RTL, checkers excluded, and the test plan's cover points | 90% each, every point hit | 97.7% of lines, 94.8% of branches, every point hit | `make coverage` |
@@ -180,9 +182,9 @@ of the last clean-clone `.ci/run`.
 | The same, leader at 0 m near full scale, with the gain trim starting at half, and after a replug | at most 300,000 symbols | 106,640, 107,158 and 107,570 symbols, none wrong in DATA | `make test` (`full_scale_startup_leader`, `startup_half_gain`, `replug_retrain`) |
 | The same, loop-timed follower at 50 m, partner at -150 ppm | at most 300,000 symbols | 86,932 symbols (the second OK 57,958 symbols after the follower entered TRAINING), then 16,000 decisions in DATA with none wrong, 5 forward and 19 backward wraps absorbed | `make test` (`startup_follower_50m`) |
 | The same, follower at 0 m at the nominal level and near full scale, partner at +150 ppm | at most 300,000 symbols | 73,522 and 72,618 symbols (the second OK 45,070 symbols after TRAINING in both), none wrong in 16,000 decisions of DATA | `make test` (`startup_follower_0m`, `full_scale_startup_follower`) |
-| Phase wraps of the loop-timed follower at 0 m near full scale, partner at +150 ppm, then a new start at -150 ppm | every wrap absorbed, slip counters equal to the wraps | 3 forward and 3 backward wraps, each between two cycles, 80,000 decisions per run and 592 around each wrap with none wrong, CNT_SLIP equal to the wraps of the port and the interpolator | `make test` (`phase_wraps_full_scale`) |
+| Phase wraps of the loop-timed follower at 0 m near full scale, partner at +150 ppm, then a new start at -150 ppm | every wrap absorbed, slip counters equal to the wraps | 3 forward and 3 backward wraps, each between two cycles, 80,000 decisions per run and 592 around each wrap with none wrong, CNT_SLIP_FWD and CNT_SLIP_BACK equal to the wraps of the port and the interpolator | `make test` (`phase_wraps_full_scale`) |
 | Follower's phase command at the change from TRAINING to DATA, 50 m, partner at -150 ppm | a few codes, status stays OK | at most 1.5 codes off the partner's clock over 4,096 cycles of DATA (the test's limit is 4), no status drop, none wrong in 16,000 decisions | `make test` (`data_transition_50m`) |
-| Decisions of the loop-timed follower at 50 m while the partner's clock drifts from -150 to +150 ppm at 0.00375 ppm per cycle (234 ppm per ms), from the start of `startup_follower_50m` | every decision right at a constant delay, no status drop, CNT_SLIP equal to the wraps | 704,000 decisions with none wrong, 8 forward and 8 backward wraps, each count equal in CNT_SLIP, the command and the AFE model, status held. The partner's phase at the samples stayed within -6.4 to +0.9 codes of the aligned phase | `make test` (`clock_drift`) |
+| Decisions of the loop-timed follower at 50 m while the partner's clock drifts from -150 to +150 ppm at 0.00375 ppm per cycle (234 ppm per ms), from the start of `startup_follower_50m` | every decision right at a constant delay, no status drop, CNT_SLIP_FWD and CNT_SLIP_BACK equal to the wraps | 704,000 decisions with none wrong, 8 forward and 8 backward wraps, each count equal in CNT_SLIP_FWD and CNT_SLIP_BACK, the command and the AFE model, status held. The partner's phase at the samples stayed within -6.4 to +0.9 codes of the aligned phase | `make test` (`clock_drift`) |
 | Loc_rcvr_status OK and PAM5 SER at 100 m, leader at AFE.PHASE 16 and 80 | OK within 300,000 symbols, then SER within 1.5 times the double-precision model at the same phase | phase 16: no OK within 154,096 cycles, every pair near 6 dB after repeated collapse restarts; phase 80: no OK within 154,096 cycles, pairs 0 and 3 near 6 dB and pairs 1 and 2 near 12 dB (missed, see known issues) | `make test` (`phase_leader_100m_16`, `phase_leader_100m_80`) |
 | The same, follower at +150 ppm with the partner arriving at channel phase 0 and 48 | OK within 300,000 symbols, then SER within 1.5 times the model at its best phase | no OK, the follower stays in SILENT with pair 0 (phase 0) or pairs 1 and 3 (phase 48) between 13.8 and 17.3 dB; the model makes 0 errors in 4,000,000 at its best phase (missed) | `make test` (`phase_follower_100m_0`, `phase_follower_100m_48`) |
 | Coefficient drift at the finest usable step, zero-mean error | within the specification's bound | 0.49 to 0.77 of the bound, every coefficient equal to the sum of its updates | `make test` (`drift_*`) |
@@ -315,9 +317,9 @@ parasitics, and a clock other than 16 ns in the final constraints.
 | `bgt_dfe_slicer` | `TAPS 5` | 12 taps, about 35,000 cells | the lookahead loop (five candidates per symbol, chained across both symbols) and the slicer do not depend on the tap count. The early sum of held decisions has two or three terms instead of nine or ten, so that stage is shorter than at full size |
 | `bgt_ffe` | `TAPS 3 CURSOR 1` | 16 taps, about 189,000 cells | the smallest size with a tap on each side of the cursor, and about 38,000 cells. The 10x14 multipliers, the gain trim and its update are as at full size, and the tap sum has two adder levels instead of four |
 
-Every unit output but one (below) is a register, so a path between units
-runs from the source register over a net across the block into the
-receiving unit. The SDC charges a quarter of the cycle to that net at each
+Every output of a laid-out unit but one (below) is a register, so a path
+between units runs from the source register over a net across the block into
+the receiving unit. The SDC charges a quarter of the cycle to that net at each
 end, and it references those delays to the clock pin of a register in the
 unit, so the clock tree of a unit is not seen as a hold violation at every
 input. The APB ports are timed as at the block boundary. The flow may add
@@ -470,4 +472,7 @@ outside the repository and is not a make target.
 | Synthesized area is large (see the cell count of `make synth`) | no area target is set |
 | The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the follower then waits for a maxwait expiry, after the start-up target (review case 46). The leader restarts such a pair by the collapse restart after SLOW cycles |
 | Verilator 5.052 never counts an arm that ends in a `return`, so 22 branches in the functions of `bgt_dfe_lms`, `bgt_dfe_slicer`, `bgt_cancel_lms`, `bgt_timing` and `bgt_tx_history` count as missed in `make coverage`, although the tests run those functions | the figures keep them as missed. Writing a result variable in those functions and returning it once would make them count |
+| The unit layouts time the sequencer's controls that act in the cycle in which they are formed (adaptation control, reinitialization pulses, windup clear, timing and gain-loop modes, hold-off flags and events, as the specification lists them) with the 4 ns input delay of a registered unit output, so the sequencer's own logic on those paths is left out of `make pnr` | the sequencer is not laid out whole. `make synth` times those paths through the whole design before placement, where the receiving units keep the slacks of its unit table |
+| The double-precision LMS model that gives the references of `adapt_lms_*` and `startup_snr_*` runs its status rules with OK_HOLD at 0x0800 and MSE_OK_TRAINING at 0x0010_3000, where the block resets to 0x2000 and 0x0008_2000, and without the MSE gate | its references and the figures above are of the model as it is. With the reset values its start-up would qualify later and its window after DATA would move, and that has not been run |
+| The AFE model's check that `dsp_afe_phase` moves by at most one code outside reset runs only in the tests that start from the start-up setup and in `afe_loop_model` | the check is off by default in the ADC model, and the other tests have not been run with it on. The specification bounds every step of the command, so the check could run in every test |
 | Each backward step of the follower's interpolator shortens one cycle of its clock by 62.5 ps | this is not in the SDC's clock uncertainty |
