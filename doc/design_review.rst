@@ -296,7 +296,7 @@ known failure here, and it covers no case.
      - Partly fixed. The double-precision model showed that the eye is closed
        at the start of acquisition where two samples at the pulse peak are
        nearly equal, and that an FFE adapting on such decisions falls into a
-       state of least output power. The leader's FFE is now held in step 12
+       state of least output power. The leader's FFE is held in step 12
        while the DFE and gain trim acquire (case 42). A main-tap position per
        pair does not help, because the starting delay moves with it.
      - ``startup_leader_0m`` and ``startup_leader_50m`` pass.
@@ -333,7 +333,7 @@ known failure here, and it covers no case.
        fails.
      - Model smoke cases of the failing-pair group and timing unit testbench
        (``tap_weights``); sequencer checker (``a_timing_mode``). No
-       top-level test runs a follower whose partner goes silent in DATA yet.
+       top-level test runs a follower whose partner goes silent in DATA.
    * - 37
      - The new term had no format, and the unit table did not route ``d[1]``.
      - low
@@ -583,20 +583,20 @@ known failure here, and it covers no case.
        output power in step 13 (``closed_eye_leader_50m``,
        ``closed_eye_leader_50m_afe2``).
      - high
-     - Steps 10 and 12 adapt the cancellers at shift 10. Step 11, now 64
+     - Steps 10 and 12 adapt the cancellers at shift 10. Step 11, 64
        units long, adapts the gain trim at shift 8 with the cancellers at
        shift 8, so that most of the gain trim's change comes before the
        cancellers slow down. In the start-up study 29 of 48 leaders at 0 and
-       50 m pass, against 16 of 48 before. Shift 10 in steps 10 to 12 alone
-       (26 of 48) stalled ``startup_leader_50m``, ``role_change`` and
-       ``role_change_full_scale``. The gain trim in a step 11 of 16 units
+       50 m pass, against 16 of 48 with the shift 8 schedule. Shift 10 in
+       steps 10 to 12 alone (26 of 48) stalled ``startup_leader_50m``,
+       ``role_change`` and ``role_change_full_scale``. The gain trim in a step 11 of 16 units
        (27 of 48) stalled ``role_change``, and of 32 units (31 of 48) it
        stalled ``role_change``, which halves every step, and left
        ``startup_snr_0m`` without a settled reference, so neither was
        taken.
      - ``closed_eye_leader_50m`` and ``closed_eye_leader_50m_afe2`` reach
-       DATA, and every leader test that passed before still passes. The
-       start-up study (test plan, Start-up study).
+       DATA, and every leader test that passes with the shift 8 schedule
+       passes with this one. The start-up study (test plan, Start-up study).
        ``closed_eye_restart_0m_leader`` is still a listed known failure, so
        the case is not covered at 0 m after a follower start.
    * - 56
@@ -641,7 +641,7 @@ known failure here, and it covers no case.
        again from its other FFE start (taps ``P-1`` and ``P+1`` at 0.75 and
        -0.25), and the schedule goes back to step 12. Blind errors for the
        acquisition (Sato, constant modulus, stop-and-go, a reliability gate)
-       were studied first and freed none of the reported pairs.
+       were studied and freed none of the reported pairs.
      - ``closed_eye_restart_0m_leader`` and ``collapse_restart``. The
        start-up study (test plan, Collapse restart of the leader).
    * - 59

@@ -232,8 +232,8 @@ state except the two cases in `Wait states`_.
      - RW
      - 0x0000_0000
      - [8p+2:8p] echo shift ``SE_p``, [8p+6:8p+4] NEXT shift ``SN_p``, each
-       two's complement, -4 to 3. This layout differs from that of ID
-       version 0x02, whose fields were two bits wide at 4p and 4p+2
+       two's complement, -4 to 3. ID version 0x02 has two-bit fields at 4p
+       and 4p+2 instead
    * - 0x020
      - COEF_ADDR
      - RW

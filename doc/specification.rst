@@ -940,11 +940,11 @@ through IDLE, which PHY control enters when its own link timer expires.
 Restarts
 ~~~~~~~~
 
-The end of a cycle in which the phase becomes IDLE (IDLE now, another phase in
-the previous cycle) restarts the block: the timing loop and the gain code take
-their initial values and every unfrozen unit is reinitialized, unless
-CTRL.WARM_RESTART is set, in which case the coefficients, the gain code and the
-timing loop are kept. A write of 1 to RETRAIN restarts training in any phase:
+The end of a cycle in which the phase becomes IDLE (IDLE in that cycle and
+another phase in the previous one) restarts the block: the timing loop and the
+gain code take their initial values and every unfrozen unit is reinitialized,
+unless CTRL.WARM_RESTART is set, in which case the coefficients, the gain code
+and the timing loop are kept. A write of 1 to RETRAIN restarts training in any phase:
 every unfrozen unit is reinitialized, except the FFE, DFE and gain trim in the
 follower's TRAINING, the status is forced NOT_OK, the minwait
 timer and the averages restart, and the schedule of the current phase restarts at
@@ -1351,8 +1351,8 @@ its limit) or settles on the negated partner symbols, and it does not leave
 either state. The leader holds its phase, so such a pair stays closed unless
 its equalizer starts again from another start. The FFE is held in step 12 so
 that the DFE's first tap can open such an eye first, but this does not free
-every such pair, and a summed FFE start (tap ``P-1`` at 1.25) left the same
-pairs in that state in the start-up study of the test plan. Step 14 therefore
+every such pair, and in the start-up study of the test plan a summed FFE start
+(tap ``P-1`` at 1.25) leaves the same pairs in that state. Step 14 therefore
 has COLLAPSE set, and a pair that stays failing or stays short of good there
 is started again from its other FFE start by the collapse restart, with the
 schedule back at step 12. The polarity rule of `Loc_rcvr_status`_ keeps a
@@ -1362,13 +1362,13 @@ frequency to the limit.
 
 From step 10 on, the partner's signal is in the residual from which the
 leader's echo and NEXT cancellers adapt, and it leaves a misadjustment noise in
-their estimates that grows with their step. At shift 8 that noise held the
-slicer SNR of every pair near 6 to 7 dB through step 12 in the start-up study,
-so the gain trim and DFE acquired on decisions that did not follow the partner,
-and a pair that started from a closed eye then fell into the state of least
-output power in step 13. Steps 10 and 12 therefore adapt the cancellers at
-shift 10. The estimates are not scaled with the gain trim, so a change of the
-gain trim changes the echo left at the canceller sum, and at shift 10 the
+their estimates that grows with their step. In the start-up study, shift 8
+holds the slicer SNR of every pair near 6 to 7 dB through step 12, so that the
+gain trim and DFE acquire on decisions that do not follow the partner, and a
+pair that starts from a closed eye then falls into the state of least output
+power in step 13. Steps 10 and 12 therefore adapt the cancellers at shift 10.
+The estimates are not scaled with the gain trim, so a change of the gain trim
+changes the echo left at the canceller sum, and at shift 10 the
 cancellers follow it slowly. The gain trim therefore starts to acquire in
 step 11, with the gain loop's down steps and with the cancellers at shift 8,
 so that most of its change comes while the cancellers follow it quickly, and

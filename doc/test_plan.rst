@@ -23,7 +23,7 @@ object per generated C++ file, with ``-O1`` for the top-level testbench and
 ``-O0`` for the short unit testbenches. With eager inlining every test task
 ends up in one initial-block coroutine, and the object that holds it took more
 than 30 minutes to compile with 2 jobs. The top-level tests start the longest
-first, by the times of an earlier run in ``dv/tests/bgt_test_times.txt``
+first, by the test times recorded in ``dv/tests/bgt_test_times.txt``
 (written by ``bgt_run_tests.py --save-times``), and a test without a time
 starts before all of them. A test of ``known_failures.txt`` counts as a known
 failure only when it ran to its own FAILED verdict, so a time-out or a crash
@@ -138,10 +138,10 @@ coefficient reads.
      - echo and NEXT adapting from the residual with the partner silent at 0 m,
        from zero coefficients, against the 45 dB target
    * - ``adapt_residual_weak``
-     - echo and NEXT adapting from the residual, echo of 0.65 level rms at
-       the FFE output
-       echo of `Weak echoes`_, from zero coefficients, with negative output
-       shifts and the step shifts lowered by them, against the 45 dB target
+     - echo and NEXT adapting from the residual on the echo of `Weak echoes`_
+       at 0.65 level rms at the FFE output, from zero coefficients, with
+       negative output shifts and the step shifts lowered by them, against
+       the 45 dB target
    * - ``adapt_freeze``
      - frozen coefficients never change (every coefficient read back), loads in
        traffic while adapting
@@ -252,10 +252,11 @@ delay must equal the one that it had at every OK of the same start, with the
 two delays referred to one phase the shorter way round. The check reads no
 register and draws nothing from the random source, so the stimulus of a test
 is the same with it and without it. A pair that fails either check fails the
-test, and the printout names the verdict of every pair at every OK. In the 29
-earlier start-up tests of ``make test`` every pair followed the partner with
-all 1,024 decisions right at each of the 188 checks, the DATA delays matched,
-and every test kept its outcome and its figures.
+test, and the printout names the verdict of every pair at every OK. In a run
+of 29 of the start-up tests of ``make test`` every pair followed the partner
+with all 1,024 decisions right at each of the 188 checks, the DATA delays
+matched, and every test gave the same outcome and figures as without the
+check.
 
 You can follow the timing loop of any test that checks decisions with
 ``+CLOCK_TRACE=N``. Every ``N`` cycles while the check runs, the testbench
@@ -403,8 +404,8 @@ of the cable channels:
   noise is 0.4 LSB rms added at the ADC after the AFE gain
   (``adc_noise_rms`` in the file).
 
-The cable channels are unchanged by the line kind, and ``cmp`` shows that the
-generator writes the same files for them as before. The coefficient files of
+The line kind does not change the cable channels (``cmp`` of the cable files
+generated with and without it shows no difference). The coefficient files of
 the line channels are designed at AFE phase 0, so that ``startup_setup`` leaves
 the partner and the echo at the phases of the channel file, and the tests take
 only the cancel shifts from them. Each test uses the AFE delay that was
@@ -434,7 +435,7 @@ every pair that failed.
    * - ``closed_eye_sign_50m``
      - follower at +150 ppm, 50 m, 79.1 LSB per level, AFE delay 4, phases
        +0.12, +0.81, +0.35 and +0.25 UI, test seed 621
-     - a pair that settles on the negated partner symbols. Before the
+     - a pair that settles on the negated partner symbols. Without the
        polarity rule pair 1, at +0.80 UI (0.437/0.391), decided the negated
        symbols at both OKs (first OK at 65,482 symbols, second at 236,140),
        the status stayed OK with its MSE at 27.0 dB, and 3,221 of its 4,000
@@ -454,7 +455,7 @@ every pair that failed.
    * - ``closed_eye_leader_50m``
      - leader, 50 m, 85.3 LSB per level, AFE delay 3, pair 0 at +0.78 UI,
        pairs 1 to 3 drawn (+0.25, -0.08, +0.05 UI), test seed 523
-     - the closed-eye stall of the leader. With the earlier schedule (echo
+     - the closed-eye stall of the leader. With the shift 8 schedule (echo
        and NEXT at shift 8 in steps 10 to 12) pair 0 stayed near 6.0 dB,
        pairs 1 to 3 reached 37.5, 40.0 and 36.8 dB, and no OK came within
        154,096 cycles. With the reset schedule OK comes at 113,604 symbols,
@@ -462,7 +463,7 @@ every pair that failed.
    * - ``closed_eye_leader_50m_afe2``
      - leader, 50 m, 71.5 LSB per level, AFE delay 2, pair 1 at +0.79 UI,
        pairs 0, 2 and 3 drawn (0.00, -0.06, -0.13 UI), test seed 524
-     - the same stall with the earlier schedule, on pair 1 at 6.0 dB, with
+     - the same stall with the shift 8 schedule, on pair 1 at 6.0 dB, with
        pairs 0, 2 and 3 at 41.6, 41.5 and 40.5 dB. With the reset schedule
        OK comes at 107,996 symbols, pair 1 is at 31.1 dB in DATA and none of
        16,000 decisions is wrong
@@ -480,13 +481,13 @@ every pair that failed.
        +150 ppm, then IDLE and a leader start at phases +0.34, +0.51, +0.42
        and +0.05 UI (pairs 0 and 3 drawn), test seed 526
      - the closed eye of a leader at 0 m after a start as follower. The
-       follower reaches OK at 72,430 symbols. The leader holds pair 1 at
-       +0.51 UI (0.426/0.611) near 6.0 to 7.1 dB and pair 2 at +0.42 UI near
-       16.4 to 17.2 dB, with pairs 0 and 3 at 27.5 and 44.2 dB, and no OK
-       comes within 154,096 cycles of the second start. With the collapse
-       restart step 14 goes back to step 12 twice, and the leader reaches OK
-       at 261,538 symbols with pairs at 27.1, 34.9, 28.6 and 39.8 dB and no
-       wrong decision in DATA
+       follower reaches OK at 72,430 symbols. Without the collapse restart
+       the leader holds pair 1 at +0.51 UI (0.426/0.611) near 6.0 to 7.1 dB
+       and pair 2 at +0.42 UI near 16.4 to 17.2 dB, with pairs 0 and 3 at
+       27.5 and 44.2 dB, and no OK comes within 154,096 cycles of the second
+       start. With it, step 14 goes back to step 12 twice, and the leader
+       reaches OK at 261,538 symbols with pairs at 27.1, 34.9, 28.6 and
+       39.8 dB and no wrong decision in DATA
    * - ``closed_eye_follower_50m``
      - follower at +150 ppm, 50 m, 87.5 LSB per level, AFE delay 2, pairs 0
        and 3 at +0.74 and +0.71 UI, pairs 1 and 2 drawn (+0.51, +0.47 UI),
@@ -500,13 +501,13 @@ every pair that failed.
        +0.42, +1.00, +0.69 and +0.26 UI, test seed 628
      - the windup of the timing loop. Step 0 takes the gain code from 32 to
        22, ``I`` reaches 0.0624 code per cycle by cycle 8,193 and then stays
-       at the clamp of 0.0625 (the partner needs 0.0384). Before the windup
+       at the clamp of 0.0625 (the partner needs 0.0384). Without the windup
        restart the command slipped 216 times forward, every pair stayed
        between 5.6 and 11.5 dB, and no first OK came within 154,096 cycles.
        With the rule SILENT starts again twice, the third acquisition locks
        at 0.0385 code per cycle, the first OK comes at 82,524 symbols and the
        second at 127,594, and none of 16,000 decisions in DATA is wrong. With
-       seed 528 and before the rule, the loop held the partner's frequency
+       seed 528 and without the rule, the loop held the partner's frequency
        and pair 2, at +0.71 UI (0.598/0.476), stayed near 6 dB instead, also
        without a first OK
    * - ``sparse_rail_full_scale``
@@ -517,23 +518,24 @@ every pair that failed.
        second OK. The first OK comes at 28,920 symbols at gain code 21, step
        3 takes the code to 13, every pair then reaches 35.6 to 45.2 dB, but
        pair 3 counts 188 overloads (pairs 0 to 2 count 0, 3 and 1) and 204
-       samples reach a rail. Before the good run paused over a hold-off, no
-       second OK came within 154,096 cycles. With the pause it comes at
-       74,290 symbols, and none of 16,000 decisions in DATA is wrong
+       samples reach a rail. Without the pause of the good run over a
+       hold-off, no second OK came within 154,096 cycles. With it the second
+       OK comes at 74,290 symbols, and none of 16,000 decisions in DATA is
+       wrong
 
-Six of the nine tests showed the reported failure on the design before the
-polarity rule, the paused good run, the windup restart and the leader's
-schedule change. With them ``closed_eye_sign_50m``,
+Six of the nine tests show the reported failure on a design without the
+polarity rule, the paused good run, the windup restart and the shift 10
+leader schedule. With these, ``closed_eye_sign_50m``,
 ``sparse_rail_full_scale``, ``windup_full_scale``, ``closed_eye_leader_50m``
 and ``closed_eye_leader_50m_afe2`` pass, and with the collapse restart
-``closed_eye_restart_0m_leader`` passes as well. Two of them needed another stimulus seed
-than the first one tried (621 instead of 521, 628 instead of 528), and the
-table gives what the first seed showed. In the three that pass, the follower's
-loop moved the named pair away from its closed eye within the first steps of
-SILENT, in every one of four or five runs at neighbouring phases and other
-seeds, so the testbench does not reproduce those reports. Those tests stay in
-the list with the reported configuration, because they check the same
-start-ups after a change of the start-up rules.
+``closed_eye_restart_0m_leader`` passes as well. Two of them show the failure
+only with another stimulus seed than the first one tried (621 instead of 521,
+628 instead of 528), and the table also gives what the first seed showed. In
+the other three, the follower's loop moved the named pair away from its
+closed eye within the first steps of SILENT, in every one of four or five
+runs at neighbouring phases and other seeds, so the testbench does not
+reproduce those reports. Those tests keep the reported configuration, because
+they check the same start-ups whenever the start-up rules change.
 
 Weak echoes
 -----------
@@ -561,10 +563,10 @@ keeps its reset value (main tap 1.0), the AFE code is 32 and the gain trim is
 code times ``A g``, rounded to the nearest used value, and each shift follows
 the rule of the specification from ``--lowest-shift`` upwards (-4 for these
 files). Without ``--lowest-shift`` the rule starts at 0, so the other
-coefficient files keep their shifts. ``cmp`` shows that ``coef_0m.txt``,
-``coef_edge.txt`` and ``coef_line_sparse_rail_0m.txt`` are the same as before
-the option, and the channel generator writes the same files for the cable and
-line channels.
+coefficient files keep their shifts. ``coef_0m.txt``, ``coef_edge.txt`` and
+``coef_line_sparse_rail_0m.txt`` do not depend on the option, and the cable
+and line channel files do not depend on the four channel options (``cmp`` of
+the files written with and without them).
 
 The script also predicts the residual from its parts: the coefficient
 rounding, the response outside the canceller windows, the rounding of ``f``
@@ -697,9 +699,9 @@ almost all rounding of ``f`` and ``y``, and the coefficient rounding at shift
 cycles lies within 0.3 dB of the prediction. ``cancel_floor`` holds four
 draws at this level.
 
-With the shifts held at 0, as the rule chose them before the shift could go
-below 0, the same binary gave 41.58 to 45.73 dB on the eight weak draws, 47.32
-to 52.70 dB on the eight strong draws and 48.77 to 49.56 dB on an earlier
+With every shift held at 0, the lowest shift of a rule limited to 0 to 3, the
+same binary gave 41.58 to 45.73 dB on the eight weak draws, 47.32 to 52.70 dB
+on the eight strong draws and 48.77 to 49.56 dB on a variant of
 ``cancel_adapt`` with the echo at 0.65 level rms on the line (0.87 at the FFE
 output).
 
@@ -834,17 +836,18 @@ it have been run (below).
 Reproduction
 ~~~~~~~~~~~~
 
-The model was run with the reset registers on the channels of the top-level
-tests (seed 1) and their settings, against the block's figures of the same
-tests on an earlier revision of the block. These runs are not in a make
-target. The current block's start-up figures are in the measured results of the
-README and are not repeated here.
+The early cycle model (see Results below) was run with the registers of a
+design without the MSE gate on the channels of the top-level tests (seed 1)
+and their settings, against the figures of the same tests on a revision of
+the block without the MSE gate. These runs are not in a make target. The
+start-up figures of the design are in the measured results of the README and
+are not repeated here.
 
-.. list-table:: Model against the block, reset registers
+.. list-table:: Model against the block, both without the gate
    :header-rows: 1
 
    * - Start-up
-     - Block, earlier revision
+     - Block without the gate
      - Model
    * - leader, 0 m, PHASE 0
      - OK at 73,108 symbols
@@ -857,7 +860,7 @@ README and are not repeated here.
      - no OK, pair 0 near 7.2 dB, the others 19 to 21 dB
      - no OK, pair 0 at 7.2 dB, the others 18.7 to 20.9 dB
    * - follower, 0 m, +150 ppm
-     - stalled in step 7 (``startup_follower_0m`` passes now)
+     - stalled in step 7
      - OK at 32,778 symbols with this stimulus. Over 4 phases and 3 seeds,
        3 start-ups stall with every pair at 8 to 16 dB, one loses its
        decisions after OK and 2 more make decision errors
@@ -874,12 +877,12 @@ README and are not repeated here.
      - OK at 47,332 symbols
      - no OK with this stimulus
 
-The model reproduces that revision's leader start-up time, its closed eye at
+The model reproduces that block's leader start-up time, its closed eye at
 50 and 100 m and the follower's stall after the blind echo steps. The
 follower's stall depends on the stimulus in both, so a single run of the model
 and of the block can disagree (0 m nominal and near full scale). The model's
-follower at 50 m reached OK about 15,000 symbols earlier than that revision of
-the block, with pair 0 still converging, which is not explained yet.
+follower at 50 m reached OK about 15,000 symbols earlier than that block,
+with pair 0 still converging, which is not explained.
 
 Results
 ~~~~~~~
@@ -891,10 +894,19 @@ four arrival phases per seed. A start-up passes as defined above. The lowest
 SNR of a row is that of the worst pair of the passing and the failing
 start-ups that reached OK or DATA.
 
-With the reset registers (``STUDY_ARGS="--levels nominal --ppm 150 --phases 4
+The Reproduction runs, the first three grids below and the detector candidate
+of `Mechanisms`_ ran on an early cycle model. It lacks two rules of the design
+review (cases 43 and 44): the follower keeps its FFE, DFE and gain trim over a
+TRAINING restart, and the hold-off coast comes two cycles after the hold-off.
+Every other run of the cycle model in this section has both rules.
+
+The first grid and the Reproduction runs use the registers of a design
+without the MSE gate (MSE_GATE 0 and no GATE in steps 6 and 7), with
+MSE_OK_TRAINING at 0x0010_3000 (about 15 dB) and OK_HOLD at 2,048 cycles.
+With these registers (``STUDY_ARGS="--levels nominal --ppm 150 --phases 4
 --batch 72 --jobs 1"``) 7 of 72 start-ups pass:
 
-.. list-table:: Reset registers
+.. list-table:: Registers without the gate
    :header-rows: 1
 
    * - Start-ups
@@ -1072,7 +1084,7 @@ it. The followers at 100 m stay in SILENT with their worst pair at 7.4 to
 cycle instead of the partner's 0.038. Every other failure is a leader with a
 pair near 6 dB.
 
-The follower half of the grid was then run with the reset registers of the
+The follower half of the grid was run with the reset registers of the
 cycle model, which include the rules of review cases 43 and 44, once as the
 specification stands and once with the coast rule proposed in review case 45
 (``--gate-coast``, which also coasts TRACK in a step with GATE set while every
@@ -1197,26 +1209,28 @@ At 100 m every one of the 96 followers stays in SILENT with both rules, with
 its worst pair at 6.6 to 20.8 dB, the closed eye of the known issues. The rule
 never acts there, and the records of both runs are the same.
 
-The runs above were made before the cycle model took the timing and
-gain-loop modes from the step held in the cycle. Until then both modes
-changed one cycle early at every step change and restart.
+In the model of the runs above, the timing and gain-loop modes change one
+cycle early at every step change and restart. Every run below, except the
+early-mode run of the next table and the detector candidate of `Mechanisms`_,
+takes both modes from the step held in the cycle, as the block does.
 
-The followers at 0 and 50 m near full scale were run with the model before
-and after this change. Both runs were one batch of 96
-start-ups on one process, ``STUDY_JOBS=1`` and ``STUDY_ARGS="--roles follower
---lengths 0,50 --levels full --batch 96"``, with the same stimulus seed. The
-run before the change gives the pass counts of the review case 45 table
-without the rule. In the run after it the model also pipelined its averages
-by one cycle, a change that was tried in the block and not taken (see the
-README's known issues). The model with the mended modes alone has not been
-run on this grid.
+The followers at 0 and 50 m near full scale were run on two models: the
+early-mode model of the runs above, and a pipelined model that takes the modes
+from the step held in the cycle and also pipelines its averages by one cycle.
+That pipeline was tried in the block and is not in the design (see the
+README's known issues), and the cycle model does not have it. Both runs were
+one batch of 96 start-ups on one process, ``STUDY_JOBS=1`` and
+``STUDY_ARGS="--roles follower --lengths 0,50 --levels full --batch 96"``,
+with the same stimulus seed. The early-mode run gives the pass counts of the
+review case 45 table without the rule. The model with the step-held modes
+alone has not been run on this grid.
 
-.. list-table:: Followers near full scale before and after the model change
+.. list-table:: Followers near full scale on the early-mode and the pipelined model
    :header-rows: 1
 
    * - Start-ups
-     - Passing before
-     - Passing after
+     - Passing, early modes
+     - Passing, pipelined
    * - 0 m, full, +150 ppm
      - 21 of 24
      - 22 of 24
@@ -1230,24 +1244,26 @@ run on this grid.
      - 19 of 24
      - 18 of 24
 
-Of the failures, 10 stay in SILENT before and 11 after, 5 stall in TRAINING
-(step 7, and one in step 3 before or step 6 after) both times, and 5 make
-decision errors before and 4 after. Four of the five before and all four after
-have an inverted pair (below), and the fifth before has a pair at 19.4 dB with
-4 errors (0 m, +150 ppm, seed 2, phase 64, which has an inverted pair after).
-The changed modes move the timing of every start-up from its first step
-change, and the stimulus of a batch diverges from there, so the two runs draw
-different stimuli. The 18 start-ups whose outcome changed are listed below, with the SNR
-of each pair from ``A_mse`` at the end of the run and the loop's frequency in
-code per cycle. They change in both directions, and no repeat with another
-stimulus was run to separate the model change from the stimulus.
+Of the failures, 10 stay in SILENT with the early modes and 11 on the
+pipelined model, 5 stall in TRAINING on each (step 7, and one in step 3 with
+the early modes or step 6 on the pipelined model), and 5 and 4 make decision
+errors. Four of the five with the early modes and all four on the pipelined
+model have an inverted pair (below), and the fifth with the early modes has a
+pair at 19.4 dB with 4 errors (0 m, +150 ppm, seed 2, phase 64, which has an
+inverted pair on the pipelined model). The step-held modes move the timing of
+every start-up from its first step change, and the stimulus of a batch
+diverges from there, so the two runs draw different stimuli. The 18
+start-ups whose outcome differs are listed below, with the SNR of each pair
+from ``A_mse`` at the end of the run and the loop's frequency in code per
+cycle. They differ in both directions, and no repeat with another stimulus
+was run to separate the model difference from the stimulus.
 
-.. list-table:: Start-ups near full scale whose outcome changed
+.. list-table:: Start-ups near full scale whose outcome differs between the two models
    :header-rows: 1
 
    * - Start-up
-     - Before
-     - After
+     - Early modes
+     - Pipelined
    * - 0 m, +150 ppm, seed 1, phase 96
      - SILENT, 9.7 to 12.0 dB, frequency +0.0625
      - OK at 45,066 symbols
@@ -1303,23 +1319,23 @@ stimulus was run to separate the model change from the stimulus.
      - OK at 47,248 symbols, pair 2 inverted
      - SILENT, 5.5 to 6.9 dB, frequency +0.0087
 
-The inverted pairs before are those of 50 m, +150 ppm, seed 2, phase 112 (pair
-3) and -150 ppm, seed 1, phases 64 and 112 (pair 0) and seed 3, phase 80 (pair
-2). After the change 0 m, +150 ppm, seed 2, phase 64 (pair 3), 50 m, +150 ppm,
-seed 1, phase 0 (pair 2) and seed 2, phase 112 (pair 3), and -150 ppm, seed 1,
-phase 64 (pair 0) have one. The other grids of this section have not been run
-again with the changed model.
+With the early modes the inverted pairs are those of 50 m, +150 ppm, seed 2,
+phase 112 (pair 3) and -150 ppm, seed 1, phases 64 and 112 (pair 0) and seed
+3, phase 80 (pair 2). On the pipelined model 0 m, +150 ppm, seed 2, phase 64
+(pair 3), 50 m, +150 ppm, seed 1, phase 0 (pair 2) and seed 2, phase 112
+(pair 3), and -150 ppm, seed 1, phase 64 (pair 0) have one. No other grid of
+this section was run on the pipelined model.
 
 The full grid of 432 start-ups has not been run with one register set. The
 leader half has been run only at the points of the tables above.
 
-The leaders at 0 and 50 m were run with the current model and four
-schedules of the echo-training steps (``STUDY_ARGS="--roles leader --lengths
-0,50 --phases 4 --batch 24 --jobs 2"``, with ``--step`` giving the words
-that differ from the reset schedule). "Shift 8" is the earlier schedule, with
-echo and NEXT at shift 8 in steps 10 to 12 and step 11 at 8 units without the
-gain trim (STEP_CTRL[11] 0x0008_0163, STEP_SHIFT 0x0000_0108, 0x0000_0108 and
-0x0084_1508). "Shift 10" adapts them at shift 10 in steps 10 to 12. The other
+The leaders at 0 and 50 m were run on the cycle model without the collapse
+restart and with four schedules of the echo-training steps
+(``STUDY_ARGS="--roles leader --lengths 0,50 --phases 4 --batch 24 --jobs
+2"``, with ``--step`` giving the words that differ from the reset schedule).
+"Shift 8" is the schedule with echo and NEXT at shift 8 in steps 10 to 12 and
+step 11 at 8 units without the gain trim (STEP_CTRL[11] 0x0008_0163,
+STEP_SHIFT 0x0000_0108, 0x0000_0108 and 0x0084_1508). "Shift 10" adapts them at shift 10 in steps 10 to 12. The other
 three, the reset schedule among them, adapt the cancellers at shift 10 in
 steps 10 and 12 and at shift 8 in step 11, and also the gain trim at shift 8
 in step 11, which lasts 16, 32 or 64 units (STEP_CTRL[11] 0x0010_0173,
@@ -1368,32 +1384,33 @@ in step 11, which lasts 16, 32 or 64 units (STEP_CTRL[11] 0x0010_0173,
 Every failing leader has a pair near 6 dB or one that settles below the OK
 threshold. At 100 m (``--lengths 100 --jobs 1``) the shift 8 schedule passes
 none of the 24 leaders, and the 32-unit and the 64-unit step 11 pass 2 each,
-both near full scale. The
-same words were written into the block, before the reset
-schedule changed, by ``+SIDE_REGS`` (at cycle 40, and at cycle 1,000 for
+both near full scale.
+
+The same words were written by ``+SIDE_REGS`` into a block with the shift 8
+schedule as its reset schedule (at cycle 40, and at cycle 1,000 for
 ``role_change``, where the test itself accesses APB at cycle 40) in runs of
-the leader tests. With shift 10,
-``closed_eye_leader_50m`` and ``closed_eye_leader_50m_afe2`` pass, but
-``startup_leader_50m`` (pair 0 near 6.3 dB), ``role_change`` (pair 0 at
-15.8 dB at the limit) and ``role_change_full_scale`` (pair 3 near 6 dB) no
-longer reach DATA. With the gain trim in step 11 as well, every leader test
-run passes (``startup_leader_0m``, ``startup_leader_50m``,
+the leader tests. With shift 10, ``closed_eye_leader_50m`` and
+``closed_eye_leader_50m_afe2`` pass, but ``startup_leader_50m`` (pair 0 near
+6.3 dB), ``role_change`` (pair 0 at 15.8 dB at the limit) and
+``role_change_full_scale`` (pair 3 near 6 dB) do not reach DATA. With the
+gain trim in step 11 as well, every leader test run passes
+(``startup_leader_0m``, ``startup_leader_50m``,
 ``full_scale_startup_leader``, ``startup_half_gain``, ``replug_retrain``,
 ``startup_snr_0m``, ``role_change_full_scale`` and both closed-eye tests)
-except ``role_change``, whose pair 0 reaches 16.5 dB at the limit, and
-``closed_eye_restart_0m_leader`` fails with every schedule tried. A control
+except ``role_change``, whose pair 0 reaches 16.5 dB at the limit. A control
 run that wrote the shift 8 words at cycle 1,000 passed ``role_change``,
 ``role_change_full_scale`` and ``startup_leader_50m``. Neither of these two
-changes is in the design, because each makes a passing test fail. With the
+schedules is in the design, because each makes a passing test fail. With the
 32-unit step 11 written at cycle 1,000, every one of those leader tests
 passed, but that write undid the halving of every step that ``role_change``
 makes at its start. With 32 units as the reset value, ``role_change`` (which
 then runs step 11 for 16 units) stalls as above, and ``startup_snr_0m`` fails
 because the LMS model's leader run has not settled on pair 3 (drift 0.174 dB
-against a limit of 0.153 dB), with the block within 0.21 dB of it. The
-64-unit step 11 of the reset schedule was built into the block and passes
-every leader test that passed before and both closed-eye tests at 50 m.
-``closed_eye_restart_0m_leader`` fails with every schedule tried.
+against a limit of 0.153 dB), with the block within 0.21 dB of it. The block
+with the 64-unit step 11 of the reset schedule passes every leader test that
+passes with the shift 8 schedule, and both closed-eye tests at 50 m. Without
+the collapse restart, ``closed_eye_restart_0m_leader`` fails with every
+schedule tried.
 
 The followers at 0 and 50 m were run with and without the windup restart
 (``STUDY_ARGS="--roles follower --lengths 0,50 --phases 4 --batch 1 --jobs
@@ -1447,12 +1464,12 @@ DFE tap and a gain trim two to three times that of the other pairs. The
 decision-directed MSE of such a pair is as low as that of a right one, so
 Loc_rcvr_status qualifies it and the port enters DATA.
 
-The four start-ups at 50 m of the run before the change that count 12,681 to
-12,744 errors are such start-ups, and so are the four with decision errors
-after it. The four points were also traced in the changed model, each four
-times in one batch of 16 with stimulus seed 2. Two of the 16 start-ups entered
-DATA with a pair of this kind (12,689 and 12,712 errors), and in both the pair
-fell into this state within about 2,000 cycles of the start of SILENT step 1
+The four start-ups at 50 m of the early-mode run that count 12,681 to 12,744
+errors are such start-ups, and so are the four with decision errors on the
+pipelined model. The four points were also traced on the pipelined model,
+each four times in one batch of 16 with stimulus seed 2. Two of the 16
+start-ups entered DATA with a pair of this kind (12,689 and 12,712 errors),
+and in both the pair fell into this state within about 2,000 cycles of the start of SILENT step 1
 (FFE, DFE and gain trim acquiring), after step 0 had stepped the gain code from
 32 to 48 and the compensation had halved the gain trim.
 
@@ -1465,7 +1482,7 @@ gate removes the follower's stall in most start-ups at 0 and 50 m, and the
 longer hold removes the decision errors after an early OK. A stall that
 depends on the stimulus remains (2 of 24 followers at +150 ppm and 3 of 6 at
 -150 ppm above, every pair below 12 dB in step 7). The 18 dB
-thresholds are kept instead of 20 dB because a 100 m pair that converges
+thresholds are used instead of 20 dB because a 100 m pair that converges
 settles near 20 dB and could not qualify above it.
 
 These candidates were not taken:
@@ -1487,10 +1504,9 @@ These candidates were not taken:
   leader's FFE, DFE and gain trim in steps 12 to 14 were run in the cycle
   model (see `Blind acquisition of the leader`_).
 
-No candidate was found for the closed eye of the leader and of the follower
-at 100 m, so those start-ups still fail. The closed-eye pairs have a deep null
-of their folded spectrum at half the symbol rate, which a symbol-spaced FFE
-cannot fill, and a tilted FFE start (tap ``P+1`` at -0.5) halved the stuck
+None of these candidates frees the closed eye of the leader and of the
+follower at 100 m. The closed-eye pairs have a deep null of their folded
+spectrum at half the symbol rate, which a symbol-spaced FFE cannot fill, and a tilted FFE start (tap ``P+1`` at -0.5) halved the stuck
 pairs at 100 m in the fixed-phase model but made 50 m worse, so it is not in
 the specification.
 
@@ -1498,7 +1514,7 @@ A summed FFE start, tap ``P-1`` at 1.25 beside the main tap, was run as the
 study register ``ffe_pre_init`` of the cycle model (0 in the block). Both runs
 were ``make -C dv study`` with ``STUDY_ARGS="--lengths 0,50 --phases 4"``, the
 second with ``--roles leader --register ffe_pre_init=0x50000`` added, on the
-reset registers before the polarity rule.
+reset registers and without the polarity rule.
 
 .. list-table:: Leaders with and without the summed FFE start
    :header-rows: 1
@@ -1536,15 +1552,8 @@ as in the table, and 78 of 96 followers (0 m: 10, 12, 11 and 10 of 12 at
 nominal +150 and -150 ppm and full +150 and -150 ppm, 50 m: 10, 9, 7 and 9 of
 12). Three of the followers at 50 m and +150 ppm (one nominal, two full)
 entered DATA with a negated pair, 12,664 to 12,731 of 16,000 decisions wrong.
-The polarity rule was added after this run, and the grid has not been run
-again with it. In the block it keeps such a pair from qualifying
-(``closed_eye_sign_50m``).
-
-The grid figures above were taken before two rules of the design review
-(cases 43 and 44) entered the specification and the cycle model: the follower
-keeps its FFE, DFE and gain trim over a TRAINING restart, and the hold-off
-coast comes two cycles after the hold-off. Only the follower runs of review
-case 45 above include them.
+This grid has not been run with the polarity rule. In the block the rule
+keeps such a pair from qualifying (``closed_eye_sign_50m``).
 
 Blind acquisition of the leader
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1747,7 +1756,9 @@ steps 12 to 14 only and leaves the shared steps and the slicer as they are.
 
 None of these errors is taken, and the specification, the reference model
 and the RTL keep the slicer error in every step. The study bit and its
-registers stay in the model with their present behaviour as the default.
+registers are kept in the model, and their defaults give the specified
+behaviour.
+
 Collapse restart of the leader
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1943,13 +1954,14 @@ decisions of these steps do not yet follow the partner, so this start choice
 was not run on the grid. A schedule change that keeps the taps beside the
 main tap from forming a difference filter was not run either.
 
-The runs above used the first text of the rule. The specified rule also
-needs the status NOT_OK, counts only the pairs in STATUS_PAIRS and keeps the
-firing pair's failing run, and the cycle model now has that form. It was run
-on the 48 leaders at 0 and 50 m in two batches of 24 (``--roles leader
---lengths 0,50 --phases 4 --batch 24 --jobs 2``), on the 24 leaders at 100 m
-in one batch (``--lengths 100 --batch 24 --jobs 1``) and on the reported point
-alone.
+The runs above used a form of the rule that acts whatever the status, counts
+every pair and restarts the firing pair's failing run (design review cases 59
+and 60). The specified rule needs the status NOT_OK, counts only the pairs in
+STATUS_PAIRS and keeps the firing pair's failing run, and the cycle model has
+that form. It was run on the 48 leaders at 0 and 50 m in two batches of 24
+(``--roles leader --lengths 0,50 --phases 4 --batch 24 --jobs 2``), on the 24
+leaders at 100 m in one batch (``--lengths 100 --batch 24 --jobs 1``) and on
+the reported point alone.
 
 .. list-table:: Leaders with the specified rule
    :header-rows: 1
@@ -1975,10 +1987,11 @@ the 11 failures, 9 are 50 m nominal start-ups, one is at 0 m nominal (channel
 seed 3, phase 64) and one is a 50 m start-up near full scale that enters DATA
 with 8 wrong decisions on pair 2.
 
-The follower grid was not run again, because the rule acts only in the
-leader's TRAINING. Four followers at 0 and 50 m, one batch each (0 m nominal
-at +150 ppm, 50 m near full scale at -150 ppm, 50 m nominal at +150 ppm and
-0 m near full scale at -150 ppm), gave identical records with and without it.
+The follower grid was not run with the specified rule, because it acts only
+in the leader's TRAINING. Four followers at 0 and 50 m, one batch each (0 m
+nominal at +150 ppm, 50 m near full scale at -150 ppm, 50 m nominal at
++150 ppm and 0 m near full scale at -150 ppm), gave identical records with
+and without it.
 
 Register, reset and rule tests
 ------------------------------
@@ -2186,9 +2199,10 @@ which its ``A_mse`` equalled MSE_GATE.
 a zero error, and then no update moves a coefficient whether the pair is gated
 or not. On the channel of ``gate_change`` the average changes with the noise in
 every cycle, and the seeded run hit no cycle with ``A_mse`` equal to MSE_GATE,
-so only ``gate_equal`` and ``gate_max`` cover that case. With the reference
-model changed to gate only above MSE_GATE, those two tests failed on mismatches
-of the soft symbols and the coefficient reads, and the other five passed.
+so only ``gate_equal`` and ``gate_max`` cover that case. With a variant of the
+reference model that gates only above MSE_GATE, those two tests failed on
+mismatches of the soft symbols and the coefficient reads, and the other five
+passed.
 
 Unit testbenches
 ----------------
@@ -2719,13 +2733,12 @@ machine that ran about 12 jobs on 8 cores.
    * - Top-level testbench, ``-O0``, empty cache
      - 360 s
    * - Shared top-level copy with every row, ``-O0``, empty cache
-     - 277 s (285 and 335 s in earlier runs)
+     - 277 s (285 and 335 s in two other runs)
    * - Top-level tests at ``-O0`` against ``-Os``
      - 4 to 15 times longer (``adapt_each_unit`` 988 s against 106 s)
    * - Timing unit testbench, ``-Os``, one row per build
      - 130 to 143 s
-   * - Shared timing unit copy with its rows (5 at the time, 6 now), with the
-       unmutated run
+   * - Shared timing unit copy with 5 rows, with the unmutated run
      - 124 s
 
 CI runs ``make mutants``, which covers the rows of both ``make mutants_unit``
@@ -2736,9 +2749,9 @@ when each was built on its own. The times of ``make mutants`` in the
 clean-clone runs of ``.ci/run`` are given under Results below.
 
 At ``-O0`` the build is about three times faster and the tests several times
-slower, which pays when the tests are short. Each row's test was therefore
-changed to the shortest test that kills it, found by running the short tests
-against each row on the shared binary.
+slower, which pays when the tests are short. Each row's test is therefore the
+shortest test that kills it, found by running the short tests against each row
+on the shared binary.
 
 Results
 ~~~~~~~
@@ -2752,7 +2765,7 @@ named test passed on the shared copy with no row selected.
    * - Row
      - File
      - Check
-     - Earlier check on this design
+     - Other check on this design
      - Outcome
      - Test or proof time
    * - 1
@@ -2920,7 +2933,7 @@ named test passed on the shared copy with no row selected.
    * - 28
      - ``bgt_round_even.sv``
      - ``adapt_clamps``
-     - ``reg_map``, survived once the gain-step compensation stopped using
+     - ``reg_map``, survived, because the gain-step compensation does not use
        ``bgt_round_even``
      - killed
      - 1 s
@@ -2941,21 +2954,21 @@ In the last clean-clone ``.ci/run`` (54.6 minutes on 8 cores that layout and
 gate-level runs were also using) ``make mutants`` took 440 s. In the one
 before (29.5 minutes on the same cores without other work) it took 418 s, and
 29 rows were killed or proven equivalent. Row 28 survived ``reg_map`` in that
-run, because the gain-step compensation no longer uses ``bgt_round_even``. It
-now names ``adapt_clamps``, which killed it in a run of that row alone. An
-earlier run of ``make mutants`` took 686 s: 124 s for the timing unit rows,
-95 s for the two eqy proofs and 467 s for the top-level rows (277 s build,
-about 90 s for the eight named tests with no row selected, about 85 s for the
-23 top-level rows that the table had then, on 2 test jobs). The table now has
-22 top-level rows. The top-level test times are at ``-O0``. The earlier
-checks ran on the same design and shared binary before the fastest killing
-test was chosen. Row 18 was not left to finish ``adapt_each_unit``, which takes
-about 16 minutes at ``-O0``, so that run says nothing about it.
+run, because the gain-step compensation does not use ``bgt_round_even``. Its
+check is ``adapt_clamps``, which killed it in a run of that row alone.
+Another run of ``make mutants``, on a table with 23 top-level rows (row 29
+among them), took 686 s: 124 s for the timing unit rows, 95 s for the two eqy
+proofs and 467 s for the top-level rows (277 s build, about 90 s for the eight
+named tests with no row selected, about 85 s for the 23 rows, on 2 test jobs).
+The table has 22 top-level rows. The top-level test times are at ``-O0``. The
+other check column gives a test that was also run against the row on the same
+design and shared binary. Row 18 was not left to finish ``adapt_each_unit``,
+which takes about 16 minutes at ``-O0``, so that check says nothing about it.
 
 Rows 14, 16 and 24 survived ``full_scale_0m``, which reads no saturation
 counter. Row 14 also sets the FFE saturation flag at exactly 32767, row 16
 drops it at the lower rail and row 24 at the upper rail. ``ffe_saturation``
-was written for them and catches all three.
+targets them and catches all three.
 
 Row 7 turns ``>`` into ``>=`` in the clamp of the FFE main-tap initial value,
 and a written value equal to ``FFE_COEF_MAX`` is then clamped to the same
@@ -2966,14 +2979,14 @@ Row 27 changes only the printed argument of an elaboration-time ``$error`` in a
 generate branch whose condition is false for every instance. eqy proves
 ``bgt_seq_average_set`` (``dv/mutants``), which instantiates the three
 averages with the parameters of ``bgt_seq``, equivalent with and without it.
-An earlier eqy run at ``bgt_seq`` (19,080 partitions) did not finish, and the
-row had been waived until then.
+The other check column reads waived, because an eqy run at ``bgt_seq``
+(19,080 partitions) did not finish.
 
-Row 29 left the table when the gain-step compensation was rewritten, because
-its line is gone. Row 31 was added by a later draw of one datapath row
+Row 29 is not in the table, because its line is gone from the gain-step
+compensation. Row 31 comes from a separate draw of one datapath row
 (``bgt_mutants.py draw --count 1 --seed 2``). It turns the arithmetic shift in
 the timing loop's step rounding into a logical one.
 
 Row 10 makes the follower's timing loop coast when it is held and not when it
-acquires, in a hold-off. ``overload_coast`` was written for it and catches it
-with a phase port mismatch against the model.
+acquires, in a hold-off. ``overload_coast`` targets it and catches it with a
+phase port mismatch against the model.
