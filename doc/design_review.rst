@@ -597,8 +597,9 @@ known failure here, and it covers no case.
      - ``closed_eye_leader_50m`` and ``closed_eye_leader_50m_afe2`` reach
        DATA, and every leader test that passes with the shift 8 schedule
        passes with this one. The start-up study (test plan, Start-up study).
-       ``closed_eye_restart_0m_leader`` is still a listed known failure, so
-       the case is not covered at 0 m after a follower start.
+       At 0 m after a follower start this schedule alone does not suffice.
+       ``closed_eye_restart_0m_leader`` passes with the collapse restart
+       (case 58).
    * - 56
      - The sequencer checker's assertion that a windup restart keeps the echo
        and NEXT coefficients took the windup restart alone. A RETRAIN write

@@ -616,7 +616,8 @@ values as defaults. The cycles below are those of the symbol pair ``2n``,
 ``2n+1``. Every unit output is a register, except that ``bgt_seq`` forms its
 adaptation control, reinitialization pulses, windup clear, timing and
 gain-loop modes, hold-off flags and maxwait, retrain and overload events in
-the cycle in which they act.
+the cycle in which they act, and ``bgt_apb_regs`` forms the next value of
+CTRL.SLICER_MODE from the APB write of the cycle.
 
 .. list-table:: Unit boundaries
    :header-rows: 1

@@ -163,7 +163,9 @@ same taps, regressors, signs, error delays, round-robin and step sizes, the two
 saturated nodes and the coefficient ranges, with nothing rounded. ADC
 quantization is added as uniform noise of 1/12 LSB squared. The model's
 sequencer applies the step timer, the averages and their restarts, the far-end
-run, the status rules and the maxwait timer at their reset register values.
+run, the status rules and the maxwait timer at their reset register values,
+except that OK_HOLD is 0x0800 (reset 0x2000) and MSE_OK_TRAINING is
+0x0010_3000 (reset 0x0008_2000), and it has no MSE gate.
 There is no overload in the model, so no hold-off is modelled, and phase changes
 and schedule restarts take effect at 4-cycle boundaries.
 
