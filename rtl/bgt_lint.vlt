@@ -2,8 +2,8 @@
 
 `verilator_config
 
-// The package holds the constants of every unit, the testbench and the
-// units still to come, so each build uses only part of it.
+// The package holds the constants of every unit and of the testbench, so
+// each build uses only part of it.
 lint_off -rule UNUSEDPARAM -file "*/common/bgt_pkg.sv"
 
 // The timing loop's frequency sum is one bit wider than I so that it never

@@ -147,11 +147,10 @@ foreach unit [lsort [dict keys $unit_slack]] {
 puts "timing: worst path of each unit written to $report_file"
 
 # Buffer the synchronized reset
-# The pass above leaves some nets of the unplaced netlist over the limit,
-# and the synchronized reset was one of them in a netlist of the AGC with
-# the synchronizer (60 pins on the flop). The resizer's pre-placement mode
-# builds those trees as well. It runs only here, so the setup figures above
-# stay comparable with earlier runs.
+# The pass above can leave nets of the unplaced netlist over the limit, the
+# synchronized reset among them. The resizer's pre-placement mode builds
+# those trees as well. It runs after the setup figures above, so they show
+# the fanout buffering alone.
 set cell_count_buffered [llength [get_cells -hierarchical -filter is_hierarchical==0 *]]
 repair_design -pre_placement
 set buffer_count [expr {[llength [get_cells -hierarchical -filter is_hierarchical==0 *]] - $cell_count_buffered}]

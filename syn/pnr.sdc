@@ -23,11 +23,12 @@ foreach port [all_inputs -no_clocks] {
     lappend unit_inputs $port
   }
 }
-# The next slicer mode of the register block is the one unit output that is
-# not a register. It is decoded from the APB write of the same cycle and
-# feeds the top's slicer-set flops through one gate, so it is timed as an APB
-# output, with 30 percent of the cycle left to that receiver, instead of the
-# three quarters that a registered output leaves to the receiving unit.
+# The next slicer mode of the register block is the one output of a laid-out
+# unit that is not a register. It is decoded from the APB write of the same
+# cycle and feeds the top's slicer-set flops through one gate, so it is timed
+# as an APB output, with 30 percent of the cycle left to that receiver,
+# instead of the three quarters that a registered output leaves to the
+# receiving unit.
 set combinational_pattern {^reg_top_slicer_mode_next}
 foreach port [all_outputs] {
   if {[regexp $apb_pattern [get_full_name $port]]
@@ -39,8 +40,11 @@ foreach port [all_outputs] {
 }
 
 # Unit boundary
-# Every unit output is a register, so a path between units is the source
-# register, a net across the block and the logic of the receiving unit.
+# Every output of a laid-out unit but the next slicer mode is a register, so
+# a path between units is the source register, a net across the block and
+# the logic of the receiving unit. The sequencer's same-cycle controls get
+# the same input delay, which leaves out the sequencer's own logic. Those
+# paths are timed only by make synth, in the whole design.
 # The net gets a quarter of the cycle, charged at both ends, so an input
 # arrives 4 ns after the edge and an output must leave the unit within 4 ns
 # of it. The full-design timing of make synth buffers the slicer error net

@@ -13,9 +13,9 @@ if {[info commands bgt_stock_repair_timing_helper] eq ""} {
 }
 
 # Leave the reset release untimed before placement
-# Until then rst_n is one unbuffered net to every reset pin, which missed
-# recovery by 15 ns in bgt_apb_regs, and the floorplan's setup repair spent
-# its passes on those pins, which it cannot mend, instead of the data paths.
+# Until then rst_n is one unbuffered net to every reset pin, so it fails
+# recovery, and the floorplan's setup repair would spend its passes on those
+# pins, which it cannot mend, instead of on the data paths.
 # Global placement buffers the net in its repair_design, and every stage
 # from there on times the checks again.
 set placed 0

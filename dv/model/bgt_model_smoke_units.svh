@@ -880,7 +880,7 @@ task automatic failing_coast_cases();
   expect_value("TIMING_PHASE step of TRACK in SILENT after reset", 31, phase_step(
                silent_track, phases, events, 5));
 
-  // Step 3 of the follower coasts from its reset value, and tracks with the former value
+  // Step 3 of the follower coasts at its reset value, and tracks with TIMING at TRACK
   phases = '{phase_from(0, PHASE_IDLE), phase_from(2, PHASE_TRAINING)};
   events = '{};
   expect_value("STEP_CTRL[3] reset value", 'h0008_0E60, int'(read_at(
@@ -892,7 +892,7 @@ task automatic failing_coast_cases();
                relaxed, phases, events, 40, ADDR_TIMING_PHASE)));
   expect_value("STATUS.STEP in the follower's step 3", 3, status_step(
                read_at(relaxed, phases, events, 40, ADDR_STATUS)));
-  expect_value("TRACK step with the former STEP_CTRL[3]", 125, freq_step(
+  expect_value("TRACK step with STEP_CTRL[3] 0x0008_0C60", 125, freq_step(
                tracking, phases, events, 40));
 endtask
 

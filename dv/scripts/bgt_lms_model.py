@@ -64,7 +64,9 @@ RESET_SCHEDULE = [
 ]
 RESET_SCHED_START = 0x0F8F_0F30
 
-# Sequencer registers at their reset values
+# Sequencer registers
+# These are the reset values except OK_HOLD and the training MSE_OK, which
+# are 0x0800 and 0x0010_3000 here against 0x2000 and 0x0008_2000 in the block.
 MINWAIT_CYCLES = 0x0004 * 256
 MAXWAIT_CYCLES = 0x0400 * 256
 OK_HOLD = 0x0800
@@ -737,7 +739,7 @@ RESET_REGISTERS = {
     "alt_gain_scale": 256,
     "precursor_shift": 8,
 
-    # Collapse restart, which the block does not have yet, off with both holds at 0. A pair
+    # Collapse restart, off with both holds at 0. A pair
     # failing (collapse_rule 0) or not good (1) for collapse_hold cycles, or not good for
     # collapse_slow_hold cycles, in a step of the collapse_steps mask starts from its other FFE
     # start, and the schedule goes back to collapse_jump (16 keeps the step). A nonzero

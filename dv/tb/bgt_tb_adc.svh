@@ -8,8 +8,8 @@ class bgt_tb_adc;
   int phase_queue[$];
   int gain_queue[$];
 
-  // Interpolator checks; the command check is off where a test loads the
-  // AFE register on a block that has no timing loop
+  // Interpolator checks
+  // The command check runs only where a test turns it on.
   bit check_commands;
   longint steps_checked;
   longint slew_cycles;

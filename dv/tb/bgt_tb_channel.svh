@@ -216,8 +216,9 @@ class bgt_tb_channel;
     return value;
   endfunction
 
-  // Noise added at the ADC after the AFE gain. Channels without it draw
-  // nothing here, so that their stimulus stays as it was.
+  // Noise added at the ADC after the AFE gain
+  // Channels without it draw no random number here, so their stimulus does
+  // not depend on this noise.
   function real adc_noise();
     if (adc_noise_rms == 0.0 || !noise_on) return 0.0;
     return noise_scale * adc_noise_rms * rng.gauss();

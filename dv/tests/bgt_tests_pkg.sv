@@ -8,7 +8,7 @@ package bgt_tests_pkg;
   localparam real SNR_TOLERANCE_DB = 0.5;
   localparam real CANCEL_TARGET_DB = 45.0;
 
-  // Identifier and register offsets of the current map
+  // Identifier and register offsets
   localparam int unsigned BLOCK_ID = 32'h4247_5403;
   localparam int ADDR_FFE_MAIN_INIT = 'h034;
   localparam int ADDR_GAIN_INIT = 'h038;
@@ -73,8 +73,7 @@ package bgt_tests_pkg;
     return 0;
   endfunction
 
-  // Take adaptation from ADAPT_CTRL with no unit, timing held, gain loop and rail steps off.
-  // This is the block as the tests written for software control expect it.
+  // Take adaptation from ADAPT_CTRL with no unit, timing held, gain loop and rail steps off
   task automatic software_control(bgt_tb_env env, int unsigned adapt_ctrl = 0);
     env.write_reg(REG_ADAPT_CTRL, ADAPT_SOFTWARE | adapt_ctrl);
     env.write_reg(ADDR_AGC_CTRL, AGC_CTRL_NO_RAIL_STEP);

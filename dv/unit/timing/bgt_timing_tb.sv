@@ -348,7 +348,7 @@ module bgt_timing_tb;
     reinit_in = random_range(1, 100) <= stimulus.reinit_percent;
     load_in = random_range(1, 100) <= stimulus.load_percent;
 
-    // Draw a windup clear only where a test asks for one, so that the other tests keep their stimulus
+    // Draw a windup clear only where a test asks for one, so that the other tests draw no extra random numbers
     clear_in = stimulus.clear_percent > 0 && random_range(1, 100) <= stimulus.clear_percent;
     phase_init_in = random_range(0, CODES - 1);
     if (stimulus.random_config && $urandom_range(3, 0) == 0) config_value = random_config();
