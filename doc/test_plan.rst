@@ -2636,29 +2636,16 @@ second edge.
 
 Both targets cap the compile and the run at ``GATE_MEMORY_GB`` of virtual
 memory, 20 GB by default, because the compile of the whole design (2.1
-million cells) peaks at 16.6 GB.
+million cells) peaks near 17 GB. The README gives the result of the last
+``make gate_reset`` and the commit of its netlists.
 
-.. list-table:: Gate-level runs on the netlists of the fourth ``make synth`` run
-   :header-rows: 1
-
-   * - Target
-     - Result
-   * - ``make gate_reset``
-     - passed: no failure in the 5 reset cycles or the 32 cycles after the
-       release. Compile 316 s (peak 16.6 GB), run 395 s (peak 6.5 GB), on 8
-       cores shared with other runs
-   * - ``make gate_sim``
-     - ``smoke`` (seed 1) passed in the RTL and 233 cycles were recorded. The
-       replay had checked about 60 cycles with no mismatch when the figures
-       were taken, at about 16 s of processor time per cycle, and had not
-       finished
-
-A replay of the same trace on the netlists of the third ``make synth`` run,
-which differ only in the APB decode, reached cycle 100 with no mismatch
-before it was stopped to free memory for the runs above. The recorder and the
-replay testbench were also run against the RTL: the smoke trace replayed into
-the RTL in Verilator gave no mismatch, and the same trace with one expected
-bit inverted gave exactly one.
+``make gate_sim`` has not finished a replay of ``smoke`` (seed 1, 233 cycles)
+on any netlist. Icarus needs about 16 s of processor time per cycle of the
+netlist. One replay had checked about 60 cycles with no mismatch when it
+was stopped. The recorder and the replay testbench were
+also run against the RTL: the smoke trace replayed into the RTL in Verilator
+gave no mismatch, and the same trace with one expected bit inverted gave
+exactly one.
 
 Mutants
 -------
@@ -2952,12 +2939,10 @@ named test passed on the shared copy with no row selected.
      - killed
      - 67 s build share
 
-In the last clean-clone ``.ci/run`` (54.6 minutes on 8 cores that layout and
-gate-level runs were also using) ``make mutants`` took 440 s. In the one
-before (29.5 minutes on the same cores without other work) it took 418 s, and
-29 rows were killed or proven equivalent. Row 28 survived ``reg_map`` in that
-run, because the gain-step compensation does not use ``bgt_round_even``. Its
-check is ``adapt_clamps``, which killed it in a run of that row alone.
+The README gives the time and outcome of ``make mutants`` in the last
+clean-clone ``.ci/run``. Row 28 survives ``reg_map``, because the gain-step
+compensation does not use ``bgt_round_even``, so its check is
+``adapt_clamps``, which kills it.
 Another run of ``make mutants``, on a table with 23 top-level rows (row 29
 among them), took 686 s: 124 s for the timing unit rows, 95 s for the two eqy
 proofs and 467 s for the top-level rows (277 s build, about 90 s for the eight
