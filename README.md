@@ -137,11 +137,11 @@ models under `$PDK_ROOT`.
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab formal test coverage mutants`, so every row of the mutant
 table, the two eqy proofs included, runs in CI. The last `.ci/run` from a
-clean clone, at commit `@CI_COMMIT@` with an empty HOME, gave 899 passed and
-0 failed in 35.0 minutes on 8 cores shared with `make synth` and a layout.
-`make test` took 1,657 s of it, with 90 top-level tests passed and the 14
-listed known failures, and `make mutants` took 390 s. Lint, elab, formal and
-coverage took under a minute each.
+clean clone, at commit `ee440f4` with an empty HOME, gave 899 passed and
+0 failed in 40.0 minutes on 8 cores shared with a gate-level replay.
+`make test` took 1,855 s of it, with 90 top-level tests passed and the 14
+listed known failures, and `make mutants` took 471 s. Lint, elab, formal and
+coverage took under half a minute each.
 
 ## Measured results
 
@@ -222,24 +222,28 @@ the slow library. The block netlists leave the nets across blocks
 unbuffered, and the slicer error alone drives several hundred pins in other
 blocks. `syn/bgt_timing.tcl` therefore reports setup with those nets
 unbuffered and again after the resizer has buffered every net above a
-fanout of 16. At commit `@SYN_COMMIT@`, `make synth` gives the following
-result.
+fanout of 16. On the RTL of this revision (run at commit `7368252`), `make
+synth` gives the following result.
 
 | Figure | Result |
 |---|---|
-| Cells | 2,149,509 |
+| Cells | 2,149,821 |
 | Flops | 46,744 |
-| Buffers added on the nets above a fanout of 16 | 15,268 |
+| Buffers added on the nets above a fanout of 16 | 15,277 |
 | Worst setup slack at the slow corner | +1.099 ns, in the sequencer's MSE average |
 | Worst setup slack with the nets unbuffered | -5.92 ns |
 | Worst recovery and removal slack after the fanout-16 buffering | -575.554 ns and +582.374 ns, the delay of the unbuffered reset net |
-| Buffers added by the pre-placement repair | 158,370 |
+| Buffers added by the pre-placement repair | 158,374 |
 | Worst recovery and removal slack after the pre-placement repair | +14.141 ns and +1.116 ns |
 
 The slicer symbol set is decoded from the next values of the held phase and
 of CTRL.SLICER_MODE and held in one flop for each of its six consumers, so
 every cycle sees the same set as the decode of the held values. A bound
-assertion compares the two in every test.
+assertion compares the two in every test. In the netlist of this run the six
+flops are separate cells. Timed after the same fanout-16 buffering by an
+OpenSTA script kept outside the repository, the worst path from them keeps
++5.280 ns (the sequencer's copy into the timing loop's frequency update) and
+the worst path into them +8.171 ns.
 
 The timing of `make synth` also checks the release of the synchronized
 reset. The block's `rst_n` port reaches only the asynchronous pins of the
@@ -269,24 +273,24 @@ below.
 
 | Unit (pair 0 for the per-pair units) | Worst setup slack (ns) | Endpoint |
 |---|---|---|
-| `u_seq` | +1.099 | `g_average[2].u_mse/avg_seq_value[29]` |
+| `u_seq` | +1.099 | `g_average[0].u_mse/avg_seq_value[29]` |
 | `u_ffe` | +1.906 | `u_lms/lms_reg_clamp[1]` |
 | `u_dfe_slicer` | +2.427 | `dfe_dsk_soft[21]` |
 | `u_echo_canceller` | +3.905 | `u_bank/cbk_lms_coef[1902]` |
 | `u_next_canceller` | +3.932 | `u_bank/cbk_lms_coef[342]` |
-| `u_agc` | +4.840 | `window_peak[1]` |
-| `u_timing` | +4.977 | `tr_reg_freq[28]` |
+| `u_agc` | +4.555 | `window_peak[4]` |
+| `u_timing` | +4.782 | `tr_reg_freq[28]` |
 | `u_apb_regs` | +7.340 | `u_counter_bank/g_pair[0].g_lane[3].u_counter/cnt_regs_count[1]` |
 | `u_tx_history` | +10.307 | `txh_cancel_hist[0]` |
 | `u_phase_input` | +10.288 | `seq_phase[0]` |
 | `u_deskew` | +13.996 | `dsk_pcs_soft[10]` |
 
 The gate-level checks run the six netlists of `make synth` in Icarus, with
-the PDK's cell models at zero delay. At commit `@GATE_COMMIT@`, `make
-gate_reset` passes. From an all-X start every output held its reset value in
-reset, and every output bit was known in the 32 cycles after the release.
-The compile took 154 s at a peak of 16.9 GB and the run 190 s, on 8 cores
-shared with other runs. Because of that peak, `GATE_MEMORY_GB` is 20 by
+the PDK's cell models at zero delay. `make gate_reset` passes on the
+netlists of the `make synth` run above (commit `7368252`). From an all-X
+start every output held its reset value in reset, and every output bit was
+known in the 32 cycles after the release. The compile took 187 s at a peak
+of 16.9 GB and the run 195 s, on 8 cores shared with a CI run. Because of that peak, `GATE_MEMORY_GB` is 20 by
 default. `make gate_sim` has not finished a replay of `smoke` (seed 1, 233
 cycles) on any netlist, so no top-level test has been replayed in full at
 gate level (see the known issues). The replay testbench flushes its
