@@ -2639,10 +2639,9 @@ memory, 20 GB by default, because the compile of the whole design (2.1
 million cells) peaks near 17 GB. The README gives the result of the last
 ``make gate_reset`` and the commit of its netlists.
 
-``make gate_sim`` has not finished a replay of ``smoke`` (seed 1, 233 cycles)
-on any netlist. Icarus needs about 16 s of processor time per cycle of the
-netlist. One replay had checked about 60 cycles with no mismatch when it
-was stopped. The recorder and the replay testbench were
+The README also gives the result of the last ``make gate_sim`` of ``smoke``
+(seed 1, 233 cycles). Icarus needs about 18 s per cycle of the netlist, so a
+longer test is out of reach of one run. The recorder and the replay testbench were
 also run against the RTL: the smoke trace replayed into the RTL in Verilator
 gave no mismatch, and the same trace with one expected bit inverted gave
 exactly one.

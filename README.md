@@ -27,10 +27,10 @@ which passes the leader at 0 m after a follower start. In the start-up
 study's cycle model 11 of 48 leaders at 0 and 50 m do not start up, and
 neither role starts up at 100 m (see [Known issues](#known-issues)).
 
-The block is not released. A release needs the start-up at 100 m, every unit
-through `make pnr` and a gate-level replay of a top-level test. The netlist
-leaves reset from X with every output known (`make gate_reset`), but none
-of the three holds yet. Eight of the ten units pass `make pnr` with the reset
+The block is not released. A release needs the start-up at 100 m and every
+unit through `make pnr`, and neither holds yet. The netlist of `make synth`
+leaves reset from X with every output known (`make gate_reset`) and passes
+a gate-level replay of the `smoke` test (`make gate_sim`). Eight of the ten units pass `make pnr` with the reset
 release timed. These are `bgt_echo_canceller`, `bgt_next_canceller` and
 `bgt_ffe` at reduced sizes and `bgt_apb_regs` on the current RTL, and
 `bgt_timing`, `bgt_deskew`, `bgt_agc` and `bgt_tx_history`, whose own files
@@ -290,11 +290,14 @@ the PDK's cell models at zero delay. `make gate_reset` passes on the
 netlists of the `make synth` run above (commit `7368252`). From an all-X
 start every output held its reset value in reset, and every output bit was
 known in the 32 cycles after the release. The compile took 187 s at a peak
-of 16.9 GB and the run 195 s, on 8 cores shared with a CI run. Because of that peak, `GATE_MEMORY_GB` is 20 by
-default. `make gate_sim` has not finished a replay of `smoke` (seed 1, 233
-cycles) on any netlist, so no top-level test has been replayed in full at
-gate level (see the known issues). The replay testbench flushes its
-progress lines to the log as it runs.
+of 16.9 GB and the run 195 s, on 8 cores shared with a CI run. Because of
+that peak, `GATE_MEMORY_GB` is 20 by default.
+
+`make gate_sim` with `smoke` (seed 1) passes on the same netlists, with the
+testbench of commit `ee440f4`: the 233 recorded cycles replayed with 2,098
+checked port values and no mismatch. The compile took 187 s at a peak of
+16.9 GB and the run 4,342 s at a peak of 6.6 GB, on 8 cores shared with a
+CI run for part of that time. It is the only test replayed at gate level (see the known issues).
 
 ### Layout
 
@@ -448,7 +451,7 @@ outside the repository and is not a make target.
 | The leader does not reach OK at 100 m (`startup_leader_100m`, `startup_snr_100m`, `phase_leader_100m_16`, `phase_leader_100m_80` listed), and neither does the follower (`startup_follower_100m`, `phase_follower_100m_0`, `phase_follower_100m_48`) | a pair whose sampling phase puts two nearly equal samples at its pulse peak has a deep null of its folded spectrum at half the symbol rate (-29 dB and deeper at 100 m in the study), which a symbol-spaced FFE cannot fill. Decision-directed acquisition from that closed eye falls into the state of least output power, in the double-precision model as in the block, and with one AFE phase for the four pairs and the skew of every pair, some pair lands there at most phases. Per-pair FFE start values, output-power normalization, a constant-modulus error and per-pair timing qualification did not free these pairs in the model, and a tilted FFE start halved the stuck pairs at 100 m but made 50 m worse. Freeing them needs a sampling phase per pair, a fractionally spaced FFE or reference-directed training, which the architecture does not have |
 | The leader's start-up at 0 m is sensitive to the timing of the status rules. With the sequencer averages delayed by one cycle (a timing fix tried and not taken), the second leader start of `role_change` (after a start as follower) stalled in TRAINING step 14 with pair 0 near 6 dB while pairs 1 to 3 reached 38 to 40 dB, and every other start-up test passed | it is the closed-eye state of the 100 m start-ups above, which one AFE phase for the four pairs leaves open at 0 m as well. The design as it is passes `role_change`, but the margin against this state is not known |
 | The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m` listed) | at 50 m the model's own runs do not settle within 65,536 DATA cycles, so they are no reference. At 100 m pairs 0 and 2 of the block end 6 to 9 dB below the model. Quantizing one node at a time in the model (every coefficient's used and stored width, the error LSB, the ADC) leaves the end SNR within 0.7 dB, while the double-precision model itself ends pair 0 or 2 7 to 10 dB low in 6 of 10 stimulus seeds of the same schedule, so the loss is the closed-eye start above, not a number format |
-| `make gate_sim` has not completed a replay on any netlist of `make synth`, and no test with loaded or adapting coefficients has been replayed. On the netlists of earlier revisions one replay of `smoke` (233 cycles) had checked about 60 cycles with no mismatch when it was stopped, and another, compiled in 353 s at a peak of 16.6 GB, had passed cycle 150 but not cycle 170 after 2 hours 20 minutes on a machine loaded with layout and CI runs. Its log was empty because vvp buffered its output into the pipe of make, so nothing is known of mismatches in that run | run time. Icarus needs 16 s or more of processor time per cycle of the 2.1-million-cell netlist, so `smoke` takes an hour or more after the netlist has loaded, and `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 40 hours. Because of the compile, both gate-level targets need a machine with about 20 GB free |
+| `make gate_sim` has replayed only `smoke` (233 cycles: reset, the ID read and the outputs with reset coefficients), so no test with loaded or adapting coefficients has been replayed at gate level | run time. Icarus needs about 18 s per cycle of the 2.1-million-cell netlist (4,342 s for `smoke`), so `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 45 hours. Because of the compile, both gate-level targets need a machine with about 20 GB free |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps. The block matches the reference model bit for bit |
 | The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only, and its start-up times are not compared with the block's in a test |
 | The whole block has not been laid out, so its timing after placement is known only unit by unit. Before placement the worst setup slack of `make synth` at the slow corner is only just above the 1 ns that placement and wires need (see the synthesis result) | a layout of about two million cells is far beyond one run of the flow |
