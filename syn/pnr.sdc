@@ -40,9 +40,9 @@ foreach port [all_outputs] {
 }
 
 # Unit boundary
-# Every output of a laid-out unit but the next slicer mode is a register, so
-# a path between units is the source register, a net across the block and
-# the logic of the receiving unit. The sequencer's same-cycle controls get
+# Every other output of a laid-out unit is a register, so a path between
+# units is the source register, a net across the block and the logic of the
+# receiving unit. The sequencer's same-cycle controls get
 # the same input delay, which leaves out the sequencer's own logic. Those
 # paths are timed only by make synth, in the whole design.
 # The net gets a quarter of the cycle, charged at both ends, so an input

@@ -27,16 +27,16 @@ which passes the leader at 0 m after a follower start. In the start-up
 study's cycle model 11 of 48 leaders at 0 and 50 m do not start up, and
 neither role starts up at 100 m (see [Known issues](#known-issues)).
 
-The block is not released. A release needs the start-up at 100 m and every
-unit through `make pnr`, and neither holds yet. The netlist of `make synth`
-leaves reset from X with every output known (`make gate_reset`) and passes
-a gate-level replay of the `smoke` test (`make gate_sim`). Eight of the ten units pass `make pnr` with the reset
-release timed. These are `bgt_echo_canceller`, `bgt_next_canceller` and
-`bgt_ffe` at reduced sizes and `bgt_apb_regs` on the current RTL, and
-`bgt_timing`, `bgt_deskew`, `bgt_agc` and `bgt_tx_history`, whose own files
-are unchanged and which use none of the package definitions that changed
-since they were laid out. `bgt_seq_average` fails setup and `bgt_dfe_slicer`
-has not finished.
+The block is not released. A release needs the start-up at 100 m and every unit
+through `make pnr`, and neither holds yet. The netlist of `make synth` leaves
+reset from X with every output known (`make gate_reset`) and passes a gate-
+level replay of the `smoke` test (`make gate_sim`). Eight of the ten units pass
+`make pnr` with the reset release timed. These are `bgt_echo_canceller`,
+`bgt_next_canceller` and `bgt_ffe` at reduced sizes and `bgt_apb_regs` on the
+current RTL, and `bgt_timing`, `bgt_deskew`, `bgt_agc` and `bgt_tx_history`,
+whose own files are unchanged and which use none of the package definitions
+that changed since they were laid out. `bgt_seq_average` fails setup and
+`bgt_dfe_slicer` has not finished.
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -67,33 +67,35 @@ APB4 ─► registers, coefficient access, MSE, counters   sequencer, timing rec
 - Deskew of 0 to 8 symbols per pair.
 - Programmable 2-tap partial-response shaper on the DAC words.
 - LMS adaptation of every echo, NEXT and DFE coefficient, of every FFE tap but
-  the main tap, which only an APB load changes, and of the gain trim, round-robin in the cancellers (every tap every fourth symbol), from the
-  slicer error or, for echo and NEXT, the residual. Updates round to nearest
-  even, so a zero-mean error leaves no drift. The updates of both symbols of a
-  cycle equal the serial definition bit for bit.
-- Start-up sequencer: the IDLE, SILENT, TRAINING and DATA phases of PHY control,
-  a schedule of 16 steps in registers with a first step per role and phase
-  (adaptation mask, step shifts, error source, timing and gain-loop modes), far-end detection for the leader, MSE,
-  signal and residual averages per pair, Loc_rcvr_status with hold times and
-  thresholds per symbol set, minwait and maxwait, warm and cold restart, a
-  retrain command, an overload hold-off that follows each rail sample
-  through the pipeline (the good run of the status pauses over it), a
-  per-pair gate that holds a pair's FFE, DFE and gain trim in the gated steps
-  until its MSE falls below MSE_GATE, and a polarity average per pair that
-  keeps a pair deciding the negated partner symbols from qualifying and
-  starts its equalizer again, and a windup restart that starts the
-  follower's SILENT schedule, its equalizers and its frequency again when
-  the frequency has stayed within an eighth of its limit for 4,096 cycles,
-  and a collapse restart that starts a leader's pair again from its other
-  FFE start when it stays failing or short of good in TRAINING step 14.
-- Timing recovery: Mueller-Muller detector over a register mask of pairs,
-  with a term from the DFE's first tap and the FFE taps next to the main tap,
+  the main tap, which only an APB load changes, and of the gain trim, round-
+  robin in the cancellers (every tap every fourth symbol), from the slicer
+  error or, for echo and NEXT, the residual. Updates round to nearest even, so
+  a zero-mean error leaves no drift. The updates of both symbols of a cycle
+  equal the serial definition bit for bit.
+- Start-up sequencer: the IDLE, SILENT, TRAINING and DATA phases of PHY
+  control, a schedule of 16 steps in registers with a first step per role and
+  phase (adaptation mask, step shifts, error source, timing and gain-loop
+  modes), far-end detection for the leader, MSE, signal and residual averages
+  per pair, Loc_rcvr_status with hold times and thresholds per symbol set,
+  minwait and maxwait, warm and cold restart, a retrain command, an overload
+  hold-off that follows each rail sample through the pipeline (the good run of
+  the status pauses over it), a per-pair gate that holds a pair's FFE, DFE and
+  gain trim in the gated steps until its MSE falls below MSE_GATE, and a
+  polarity average per pair that keeps a pair deciding the negated partner
+  symbols from qualifying and starts its equalizer again, and a windup restart
+  that starts the follower's SILENT schedule, its equalizers and its frequency
+  again when the frequency has stayed within an eighth of its limit for 4,096
+  cycles, and a collapse restart that starts a leader's pair again from its
+  other FFE start when it stays failing or short of good in TRAINING step 14.
+- Timing recovery: Mueller-Muller detector over a register mask of pairs, with
+  a term from the DFE's first tap and the FFE taps next to the main tap,
   weighted by the decisions, that gives the loop its lock point while the FFE
   adapts; the detector sum and the scaled error registered ahead of the loop
-  update; a second-order loop with acquire and track gains, a frequency
-  limit, a modular phase with 16 fraction bits, a command slewed one code per
-  cycle, slips counted each way. In TRACK the loop coasts while every pair
-  that both TIMING_PAIRS and STATUS_PAIRS count fails. The leader holds its programmed phase.
+  update; a second-order loop with acquire and track gains, a frequency limit,
+  a modular phase with 16 fraction bits, a command slewed one code per cycle,
+  slips counted each way. In TRACK the loop coasts while every pair that both
+  TIMING_PAIRS and STATUS_PAIRS count fails. The leader holds its programmed
+  phase.
 - AFE gain loop on windowed peak magnitude, with rail steps after three
   windows of rail hits, and each code step compensated in the gain trim.
 - APB4 registers: configuration, status, adaptation and schedule, indirect read
@@ -295,9 +297,10 @@ that peak, `GATE_MEMORY_GB` is 20 by default.
 
 `make gate_sim` with `smoke` (seed 1) passes on the same netlists, with the
 testbench of commit `ee440f4`: the 233 recorded cycles replayed with 2,098
-checked port values and no mismatch. The compile took 187 s at a peak of
-16.9 GB and the run 4,342 s at a peak of 6.6 GB, on 8 cores shared with a
-CI run for part of that time. It is the only test replayed at gate level (see the known issues).
+checked port values and no mismatch. The compile took 187 s at a peak of 16.9
+GB and the run 4,342 s at a peak of 6.6 GB, on 8 cores shared with a CI run
+for part of that time. It is the only test replayed at gate level (see the
+known issues).
 
 ### Layout
 
