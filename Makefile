@@ -269,10 +269,11 @@ gate_reset: gate_netlists
 # its own, and the cancellers, the FFE and the DFE at fewer taps.
 PNR_WORK ?= $(BUILD_ABS)/pnr
 PNR_CONFIG := $(abspath syn/pnr.mk)
-PNR_UNITS ?= bgt_agc bgt_deskew bgt_tx_history bgt_seq_average bgt_apb_regs \
-  bgt_echo_canceller bgt_next_canceller bgt_dfe_slicer bgt_timing bgt_ffe
+# The longest runs start first, so the last job slots are not left waiting on one of them.
+PNR_UNITS ?= bgt_next_canceller bgt_echo_canceller bgt_dfe_slicer bgt_ffe bgt_timing bgt_agc \
+  bgt_apb_regs bgt_seq_average bgt_tx_history bgt_deskew
 PNR_JOBS ?= 2
-PNR_CORES ?= 2
+PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
 
 # Reduced sizes
 # These are the smallest sizes that each unit accepts. The canceller filter
