@@ -27,16 +27,15 @@ which passes the leader at 0 m after a follower start. In the start-up
 study's cycle model 11 of 48 leaders at 0 and 50 m do not start up, and
 neither role starts up at 100 m (see [Known issues](#known-issues)).
 
-The block is not released. A release needs the start-up at 100 m and every unit
-through `make pnr`, and neither holds yet. The netlist of `make synth` leaves
-reset from X with every output known (`make gate_reset`) and passes a gate-
-level replay of the `smoke` test (`make gate_sim`). Eight of the ten units pass
-`make pnr` with the reset release timed. These are `bgt_echo_canceller`,
-`bgt_next_canceller` and `bgt_ffe` at reduced sizes and `bgt_apb_regs` on the
-current RTL, and `bgt_timing`, `bgt_deskew`, `bgt_agc` and `bgt_tx_history`,
-whose own files are unchanged and which use none of the package definitions
-that changed since they were laid out. `bgt_seq_average` fails setup and
-`bgt_dfe_slicer` has not finished.
+The block is not released. A release needs the start-up at 100 m, which does
+not hold yet. The netlist of `make synth` leaves reset from X with every output
+known (`make gate_reset`) and passes a gate-level replay of the `smoke` test
+(`make gate_sim`). All ten units of `make pnr` pass with the reset release
+timed, the cancellers, the FFE and the DFE at reduced sizes. Only
+`bgt_seq_average` was laid out after the last change to the RTL. The others
+were laid out from earlier revisions in which the unit's own files are those
+of this revision (see [Layout](#layout)). The sequencer's control logic around
+its averages is not laid out (see [Known issues](#known-issues)).
 
 ```
             ┌──────────────────────────── one of four pairs ─────────────────────────────┐
@@ -224,28 +223,30 @@ the slow library. The block netlists leave the nets across blocks
 unbuffered, and the slicer error alone drives several hundred pins in other
 blocks. `syn/bgt_timing.tcl` therefore reports setup with those nets
 unbuffered and again after the resizer has buffered every net above a
-fanout of 16. On the RTL of this revision (run at commit `7368252`), `make
-synth` gives the following result.
+fanout of 16. On the RTL of this revision, `make synth` gives the following
+result.
 
 | Figure | Result |
 |---|---|
-| Cells | 2,149,821 |
+| Cells | 2,162,575 |
 | Flops | 46,744 |
-| Buffers added on the nets above a fanout of 16 | 15,277 |
-| Worst setup slack at the slow corner | +1.099 ns, in the sequencer's MSE average |
-| Worst setup slack with the nets unbuffered | -5.92 ns |
+| Buffers added on the nets above a fanout of 16 | 15,487 |
+| Worst setup slack at the slow corner | +1.906 ns, in the FFE's coefficient update |
+| Worst setup slack with the nets unbuffered | -4.83 ns |
 | Worst recovery and removal slack after the fanout-16 buffering | -575.554 ns and +582.374 ns, the delay of the unbuffered reset net |
-| Buffers added by the pre-placement repair | 158,374 |
+| Buffers added by the pre-placement repair | 159,463 |
 | Worst recovery and removal slack after the pre-placement repair | +14.141 ns and +1.116 ns |
 
 The slicer symbol set is decoded from the next values of the held phase and
 of CTRL.SLICER_MODE and held in one flop for each of its six consumers, so
 every cycle sees the same set as the decode of the held values. A bound
-assertion compares the two in every test. In the netlist of this run the six
-flops are separate cells. Timed after the same fanout-16 buffering by an
-OpenSTA script kept outside the repository, the worst path from them keeps
-+5.280 ns (the sequencer's copy into the timing loop's frequency update) and
-the worst path into them +8.171 ns.
+assertion compares the two in every test. In the netlist of a `make synth`
+run on the RTL before the last change to the sequencer average (commit
+`7368252`) the six flops are separate cells. Timed after the same fanout-16
+buffering by an OpenSTA script kept outside the repository, the worst path
+from them kept +5.280 ns (the sequencer's copy into the timing loop's
+frequency update) and the worst path into them +8.171 ns. That script was not
+run on the netlist of this revision.
 
 The timing of `make synth` also checks the release of the synchronized
 reset. The block's `rst_n` port reaches only the asynchronous pins of the
@@ -275,13 +276,13 @@ below.
 
 | Unit (pair 0 for the per-pair units) | Worst setup slack (ns) | Endpoint |
 |---|---|---|
-| `u_seq` | +1.099 | `g_average[0].u_mse/avg_seq_value[29]` |
 | `u_ffe` | +1.906 | `u_lms/lms_reg_clamp[1]` |
-| `u_dfe_slicer` | +2.427 | `dfe_dsk_soft[21]` |
+| `u_dfe_slicer` | +2.481 | `dfe_dsk_soft[21]` |
 | `u_echo_canceller` | +3.905 | `u_bank/cbk_lms_coef[1902]` |
 | `u_next_canceller` | +3.932 | `u_bank/cbk_lms_coef[342]` |
+| `u_seq` | +4.382 | `g_average[0].u_residual/avg_seq_value[27]` |
 | `u_agc` | +4.555 | `window_peak[4]` |
-| `u_timing` | +4.782 | `tr_reg_freq[28]` |
+| `u_timing` | +4.653 | `tr_reg_freq[30]` |
 | `u_apb_regs` | +7.340 | `u_counter_bank/g_pair[0].g_lane[3].u_counter/cnt_regs_count[1]` |
 | `u_tx_history` | +10.307 | `txh_cancel_hist[0]` |
 | `u_phase_input` | +10.288 | `seq_phase[0]` |
@@ -289,11 +290,11 @@ below.
 
 The gate-level checks run the six netlists of `make synth` in Icarus, with
 the PDK's cell models at zero delay. `make gate_reset` passes on the
-netlists of the `make synth` run above (commit `7368252`). From an all-X
-start every output held its reset value in reset, and every output bit was
-known in the 32 cycles after the release. The compile took 187 s at a peak
-of 16.9 GB and the run 195 s, on 8 cores shared with a CI run. Because of
-that peak, `GATE_MEMORY_GB` is 20 by default.
+netlists of the `make synth` run above. From an all-X start every output
+held its reset value in reset, and every output bit was known in the 32
+cycles after the release. The compile took 260 s at a peak of 17.0 GB and
+the run 346 s, on 8 cores shared with other runs. Because of that peak,
+`GATE_MEMORY_GB` is 20 by default.
 
 `make gate_sim` with `smoke` (seed 1) passes on the same netlists, with the
 testbench of commit `ee440f4`: the 233 recorded cycles replayed with 2,098
@@ -321,7 +322,7 @@ parasitics, and a clock other than 16 ns in the final constraints.
 | Unit | Size laid out | Full size | Why the size represents the unit |
 |---|---|---|---|
 | `bgt_agc`, `bgt_deskew`, `bgt_tx_history`, `bgt_apb_regs`, `bgt_timing` | full | about 400 to 11,000 cells each | laid out whole |
-| `bgt_seq_average` | one of the twelve averages of the sequencer | `bgt_seq`, about 54,000 cells, with no size parameter | the averages hold 47,000 of those cells and the worst setup path of the sequencer in `make synth`. The schedule, status and overload logic around them is not laid out |
+| `bgt_seq_average` | one of the twelve averages of the sequencer | `bgt_seq`, about 127,000 cells, with no size parameter | the averages hold about 85,000 of those cells and the worst setup path of the sequencer in `make synth`. The control logic around them is not laid out (see the known issues) |
 | `bgt_echo_canceller` | `TAPS 20` (20 terms) | 128 taps, about 135,000 cells | the same filter, bank and update engine in five whole groups of four taps. The first tree stage (symbol select and three adder levels) and the last (one adder level and the output shift) are as deep as at full size, and the second stage has one adder level instead of three |
 | `bgt_next_canceller` | `TAPS 8` (24 terms) | 48 taps per filter, 144 terms, about 149,000 cells | the three filters and their shared update engine, with the first tree stage as at full size. The second stage has one adder level instead of three and the last one instead of two |
 | `bgt_dfe_slicer` | `TAPS 5` | 12 taps, about 35,000 cells | the lookahead loop (five candidates per symbol, chained across both symbols) and the slicer do not depend on the tap count. The early sum of held decisions has two or three terms instead of nine or ten, so that stage is shorter than at full size |
@@ -369,7 +370,9 @@ make pnr PNR_UNITS=bgt_next_canceller PNR_PARAMS_bgt_next_canceller="TAPS 12"
 ```
 
 Each unit runs in a clean folder under `PNR_WORK` (`build/pnr` by default),
-`PNR_JOBS` units at a time on `PNR_CORES` cores each (2 and 2 by default).
+`PNR_JOBS` units at a time (2 by default) on `PNR_CORES` cores each (by
+default the machine's cores shared between the jobs). The units start longest
+first.
 
 The figures below come from `make pnr` on a machine shared with other runs,
 read by `syn/bgt_pnr_report.py`, with the reset timed. The Commit column
@@ -378,9 +381,11 @@ unit's own RTL files there are those of the current revision. The package
 differs only in constants and structure fields that the unit does not use,
 and `syn/pnr.sdc` differs only by the exception for
 `reg_top_slicer_mode_next`, a port of the register block alone.
-`bgt_apb_regs` was laid out from the current package and SDC. The
-cancellers ran in one `make pnr` with `PNR_JOBS=2` on 2 cores each, the FFE
-alone on 4 cores and the register block alone on 6 cores. Slacks are in ns
+`bgt_apb_regs` and `bgt_dfe_slicer` were laid out from the current package
+and SDC, and `bgt_seq_average` from this revision with the default job and
+core counts. The cancellers ran in one `make pnr` with `PNR_JOBS=2` on 2 cores
+each, the FFE alone on 4 cores, the register block alone on 6 cores and the
+DFE alone on 3 cores. Slacks are in ns
 at 16 ns, cells and area count every cell of the routed layout except fill
 and decap cells, and the run time is the sum of the wall times of the unit's
 flow steps.
@@ -395,29 +400,19 @@ flow steps.
 | `bgt_echo_canceller` | `TAPS 20` | `2a181a8` | 20,642 | 231,164 | 0.505 | 0.454 | 7.158 | 1.417 | 3.157 | 0.190 | 9.850 | 0.695 | 0 | 0 | 133 min | pass |
 | `bgt_next_canceller` | `TAPS 8` | `2a181a8` | 22,646 | 256,355 | 0.536 | 0.440 | 7.198 | 1.358 | 3.249 | 0.187 | 9.877 | 0.697 | 0 | 0 | 143 min | pass |
 | `bgt_ffe` | `TAPS 3 CURSOR 1` | `2a181a8` | 30,216 | 324,720 | 0.637 | 0.417 | 7.017 | 2.191 | 3.069 | 0.195 | 9.791 | 1.021 | 0 | 0 | 55 min | pass |
-| `bgt_seq_average` | one average | - | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
-| `bgt_dfe_slicer` | `TAPS 5` | - | - | - | - | - | - | - | - | - | - | - | - | - | - | not finished |
+| `bgt_dfe_slicer` | `TAPS 5` | `41229ab` | 17,374 | 182,870 | 0.576 | 0.476 | 7.641 | 1.311 | 3.064 | 0.197 | 10.044 | 0.693 | 0 | 0 | 123 min | pass |
+| `bgt_seq_average` | one average | this revision | 6,504 | 65,681 | 0.832 | 0.478 | 9.862 | 0.804 | 3.167 | 0.196 | 10.934 | 0.491 | 0 | 0 | 29 min | pass |
 
 The detailed router of `bgt_timing` reported 8,996 violations after its
 first pass, 4,955, 4,780, 422 and 16 after the next four and none after the
 eighth. The repair of two antenna violations that followed was routed again
 from 49 violations to none, with the router's default settings.
 
-The last runs of the two units that have not finished are listed below with
-the stage they reached and their figures after global routing, which are
-estimates and not sign-off figures. They were made on the RTL of earlier
-revisions with `rst_n` as a false path, so they contain no recovery or
-removal check. Both worst setup paths are at the slow corner, and every hold
-slack is +0.20 ns or more. The `bgt_dfe_slicer` run, on 3 cores, was still
-routing when its figures were taken.
-
-| Unit | Cells | Setup slack (ns) | Worst path | Cells on the path | Stage reached |
-|---|---|---|---|---|---|
-| `bgt_seq_average` | 6,223 | -3.500 | `pair_avg_sample[1]` to `avg_seq_value[3]` | 88, 50 of them buffers | first pass of detailed routing (3,829 violations), then stopped |
-| `bgt_dfe_slicer` | 17,391 | +0.003 | `reg_dfe_adapt_step[0]` to `u_lms.lms_reg_clamp[1]` | 37, 7 of them buffers | third pass of detailed routing (19,783 and 11,979 violations after the first two) |
-
-`bgt_seq_average` fails setup in its own logic from global placement on
-(-2.42 ns there). Its path is described in the known issues. The adaptation
+The sequencer average forms the update of both symbols of a cycle as one
+exact sum of shifted terms, so its squares reach the register through one
+carry chain. Its worst path runs from the sample input, after the quarter
+cycle that the SDC gives the net across the block, through the square, the
+shift and that sum into the average register. The adaptation
 step inputs of the cancellers and the DFE are timed as single-cycle paths,
 because the sequencer changes the step between TRAINING steps while the
 filter adapts.
@@ -457,7 +452,8 @@ outside the repository and is not a make target.
 | `make gate_sim` has replayed only `smoke` (233 cycles: reset, the ID read and the outputs with reset coefficients), so no test with loaded or adapting coefficients has been replayed at gate level | run time. Icarus needs about 18 s per cycle of the 2.1-million-cell netlist (4,342 s for `smoke`), so `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 45 hours. Because of the compile, both gate-level targets need a machine with about 20 GB free |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps. The block matches the reference model bit for bit |
 | The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only, and its start-up times are not compared with the block's in a test |
-| The whole block has not been laid out, so its timing after placement is known only unit by unit. Before placement the worst setup slack of `make synth` at the slow corner is only just above the 1 ns that placement and wires need (see the synthesis result) | a layout of about two million cells is far beyond one run of the flow |
+| `make pnr` does not lay out the sequencer's control logic around its averages (status, schedule, run counters, overload, collapse, polarity and the logic of `bgt_seq` itself, about 41,000 of its 127,000 cells after the flow's synthesis), the phase input (8 cells), the reset synchronizer (5 cells) or the request decode and multiplexers of `bgt_pair` and `bgt_top`. Only `make synth` times them, in the whole design before placement | `bgt_seq` has no size parameter and is three times the 40,000 cells of one flow run. Most outputs of its submodules, and many of `bgt_seq` itself, are formed in the cycle in which they are used, so laid out alone under `syn/pnr.sdc`, whose unit boundary assumes a register at every output, their paths would not be timed as the whole design has them |
+| The whole block has not been laid out, so its timing after placement is known only unit by unit. Before placement the worst setup slack of `make synth` at the slow corner is +1.906 ns with no wire placed (see the synthesis result) | a layout of about two million cells is far beyond one run of the flow |
 | The follower's timing loop responds weakly in DATA, so a step of the partner's clock from -150 to +150 ppm makes it decide wrongly from about 240 cycles after the step and drops the status 2,530 cycles after it (`clock_step_50m`, `phase_wraps` listed) | the detector gives only 14 to 19 units per code in DATA, against about 230 from the tap-term slope that the specification states, because the DFE's first tap takes up the change of the first postcursor that the Mueller-Muller term sees and the tap term follows only at the FFE's DATA step. With the TRACK gains (7 and 11) that gives a loop time constant of about 2,700 cycles, and in the 550 cycles after the step `I` moves only from -0.0384 to -0.0373 code per cycle, where +0.0384 is needed. The clock trace (`+CLOCK_TRACE=16`) shows the partner's phase at the samples moving smoothly through the step, so the testbench is not at fault |
 | The follower's loop lags a drift of the partner's clock by 6 to 7 codes at the 0.00375 ppm per cycle of `clock_drift`. With seed 435 instead of the listed one, the same start reached DATA with pair 3 near 17 dB and made 74 wrong decisions in the 4,000 cycles at -150 ppm before the drift, and none during it | the lag follows from the detector's gain of 14 to 19 units per code in DATA (see the weak loop response above). The test's rate is over 10**5 times faster than a drift of 1 ppm per second, so a real crystal pair leaves a small fraction of a code. The errors of seed 435 come from pair 3, which was still converging at OK |
 | The 100 m start-ups from programmed phases fail at every phase that has been run (`phase_leader_100m_16`, `phase_leader_100m_80`, `phase_follower_100m_0`, `phase_follower_100m_48` listed). The leader at phase 80 does not reach OK within 154,096 cycles. Its schedule goes back from step 14 to step 12 repeatedly, and pairs 0 and 3 end near 6 dB. The other six phases per role run only under `make -C dv long`, which has not run them | the closed-eye fault of the leader and the follower at 100 m above. Each failing run has a pair sampled near half a UI off its pulse peak (peaks at codes 10, 79, 119 and 65 for pairs 0 to 3), and that pair stays between 6 and 17 dB. The model's SER at a fixed phase ranges from 0 (phases 64, 72 and 80) to 3.96e-4 (phase 112) over 10**6 symbols per pair |
@@ -474,10 +470,6 @@ outside the repository and is not a make target.
 | The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
-| `make pnr` has not passed every unit. `bgt_seq_average` fails setup and `bgt_dfe_slicer` has not finished detailed routing in two runs. The other eight pass with the reset timed | run time for the DFE, which has about 17,000 cells and 1.2 m of wire after global routing at five taps, and on 2 or 3 cores of a shared machine its detailed router had not finished after 1.5 to 3 hours. `bgt_seq_average` is described below |
-| `bgt_seq_average` misses setup by 3.50 ns after global routing, from the sample input (`pair_avg_sample[1]`) to the average register (`avg_seq_value[3]`), and by 1.78 ns after the clock tree | the square, the difference from the held average, the variable shift and the sum of both symbols follow the quarter cycle that the SDC gives the net across the block, in 38 logic cells. In `make synth` the sample comes from the pair's output register in the same netlist, without the 4 ns of the net, and the sequencer meets the clock there (see the unit table). Registering the squares, the shift, the enable and the restart a cycle ahead of the update met the clock in layout (+2.555 ns at the slow corner after detailed routing, 4,771 cells), but it delays every reader of the averages by a cycle, and with that shift the second leader start of `role_change` stalled in TRAINING with pair 0 near 6 dB, the closed-eye state of the 100 m start-ups. A test that passes must keep passing, so the change is not in the design |
-| `bgt_dfe_slicer` at 5 taps has no sign-off figure. Its last run meets setup after global routing by only +0.003 ns, from the adaptation step input (`reg_dfe_adapt_step[0]`) to the clamp flag (`u_lms.lms_reg_clamp[1]`) | the step selects the shift of the tap update in the same cycle, after the quarter cycle that the SDC gives the net across the block. Neither run finished detailed routing |
-| The setup repair after global routing put 39 minimum buffers in series (4.5 ns) on the worst path of `bgt_seq_average` | this is the resizer's own rebuffering, with no hold violation to repair. It doubles that unit's miss, but the unit fails without it |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
 | Synthesized area is large (see the cell count of `make synth`) | no area target is set |
 | The reset values of the gain-loop band are first estimates, and the status thresholds, hold and MSE gate come from a partial study grid | they are registers. A 100 m pair that settles between the 10 dB fail threshold and the 18 dB OK threshold is neither good nor failing, so the follower then waits for a maxwait expiry, after the start-up target (review case 46). The leader restarts such a pair by the collapse restart after SLOW cycles |
