@@ -29,8 +29,9 @@ neither role starts up at 100 m (see [Known issues](#known-issues)).
 
 The block is not released. A release needs the start-up at 100 m, which does
 not hold yet. The netlist of `make synth` leaves reset from X with every output
-known (`make gate_reset`) and passes a gate-level replay of the `smoke` test
-(`make gate_sim`). All ten units of `make pnr` pass with the reset release
+known (`make gate_reset`). A gate-level replay of the `smoke` test (`make
+gate_sim`) passed on the netlists of the RTL before the last change to the
+sequencer average. All ten units of `make pnr` pass with the reset release
 timed, the cancellers, the FFE and the DFE at reduced sizes. Only
 `bgt_seq_average` was laid out after the last change to the RTL. The others
 were laid out from earlier revisions in which the unit's own files are those
@@ -138,11 +139,11 @@ models under `$PDK_ROOT`.
 The test command is `make test`. CI runs `.ci/run`, which installs SciPy and
 runs `make lint elab formal test coverage mutants`, so every row of the mutant
 table, the two eqy proofs included, runs in CI. The last `.ci/run` from a
-clean clone, at commit `ee440f4` with an empty HOME, gave 899 passed and
-0 failed in 40.0 minutes on 8 cores shared with a gate-level replay.
-`make test` took 1,855 s of it, with 90 top-level tests passed and the 14
-listed known failures, and `make mutants` took 471 s. Lint, elab, formal and
-coverage took under half a minute each.
+clean clone, at commit `31a4c0e` with an empty HOME, gave 899 passed and
+0 failed in 48.6 minutes on 8 cores shared with a gate-level replay.
+`make test` took 2,324 s of it, with 90 top-level tests passed and the 14
+listed known failures, and `make mutants` took 505 s. Lint, elab, formal and
+coverage took under 35 s each.
 
 ## Measured results
 
@@ -296,12 +297,14 @@ cycles after the release. The compile took 260 s at a peak of 17.0 GB and
 the run 346 s, on 8 cores shared with other runs. Because of that peak,
 `GATE_MEMORY_GB` is 20 by default.
 
-`make gate_sim` with `smoke` (seed 1) passes on the same netlists, with the
-testbench of commit `ee440f4`: the 233 recorded cycles replayed with 2,098
-checked port values and no mismatch. The compile took 187 s at a peak of 16.9
-GB and the run 4,342 s at a peak of 6.6 GB, on 8 cores shared with a CI run
-for part of that time. It is the only test replayed at gate level (see the
-known issues).
+`make gate_sim` with `smoke` (seed 1) passed on the netlists of a `make
+synth` run at commit `7368252`, before the last change to the sequencer
+average, with the testbench of commit `ee440f4`: the 233 recorded cycles
+replayed with 2,098 checked port values and no mismatch. The compile took
+187 s at a peak of 16.9 GB and the run 4,342 s at a peak of 6.6 GB. On the
+netlists of this revision the replay has not yet run to its end (200 of its
+233 cycles with no mismatch). It is the only test replayed at gate level (see
+the known issues).
 
 ### Layout
 
@@ -467,7 +470,7 @@ outside the repository and is not a make target.
 | CI has been timed on 8 cores only, and the last clean-clone `.ci/run` shared them with other runs (see [Getting started](#getting-started)). An earlier revision took 24.9 minutes with no other run, within the half hour it aims at, and 44.1 minutes under a heavier load. On 2 cores it is likely to take about twice that | the top-level tests dominate. `clock_step_50m`, `clock_drift` and the four phase tests add about 860 s of simulation, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop, and no TRAINING step acquires. The specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | the specification states it, and TARGET is 0 at reset |
-| The sequencer average with both symbols folded into one step (+1.46 ns in a unit run) is not in the design | its proof finished for the MSE average at shifts 0 and 1 only. A smaller restructuring (the odd symbol's difference taken from the held average less the even step) is in, proven equivalent by 1-induction for the three parameter sets at every shift |
+| The sequencer average forms both symbols of a cycle as one sum, and no proof of its equality with the serial update of the specification has finished | an SMT proof split into steps for each shift, run outside the repository, had not finished when this was written. A Verilator co-simulation of the joined and the serial form, also outside the repository, ran 500 million cycles for each of the three parameter sets of `bgt_seq` with no mismatch, and every top-level test compares the averages with the reference model |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
