@@ -29,9 +29,8 @@ neither role starts up at 100 m (see [Known issues](#known-issues)).
 
 The block is not released. A release needs the start-up at 100 m, which does
 not hold yet. The netlist of `make synth` leaves reset from X with every output
-known (`make gate_reset`). A gate-level replay of the `smoke` test (`make
-gate_sim`) passed on the netlists of the RTL before the last change to the
-sequencer average. All ten units of `make pnr` pass with the reset release
+known (`make gate_reset`) and passes a gate-level replay of the `smoke` test
+(`make gate_sim`). All ten units of `make pnr` pass with the reset release
 timed, the cancellers, the FFE and the DFE at reduced sizes. Only
 `bgt_seq_average` was laid out after the last change to the RTL. The others
 were laid out from earlier revisions in which the unit's own files are those
@@ -297,14 +296,11 @@ cycles after the release. The compile took 260 s at a peak of 17.0 GB and
 the run 346 s, on 8 cores shared with other runs. Because of that peak,
 `GATE_MEMORY_GB` is 20 by default.
 
-`make gate_sim` with `smoke` (seed 1) passed on the netlists of a `make
-synth` run at commit `7368252`, before the last change to the sequencer
-average, with the testbench of commit `ee440f4`: the 233 recorded cycles
-replayed with 2,098 checked port values and no mismatch. The compile took
-187 s at a peak of 16.9 GB and the run 4,342 s at a peak of 6.6 GB. On the
-netlists of this revision the replay has not yet run to its end (200 of its
-233 cycles with no mismatch). It is the only test replayed at gate level (see
-the known issues).
+`make gate_sim` with `smoke` (seed 1) passes on the same netlists: the 233
+recorded cycles replayed with 2,098 checked port values and no mismatch. The
+compile took 197 s at a peak of 17.0 GB and the run 8,742 s at a peak of 6.7
+GB, on 8 cores shared with a CI run for part of that time. It is the only
+test replayed at gate level (see the known issues).
 
 ### Layout
 
