@@ -448,7 +448,7 @@ outside the repository and is not a make target.
 | The leader does not reach OK at 100 m (`startup_leader_100m`, `startup_snr_100m`, `phase_leader_100m_16`, `phase_leader_100m_80` listed), and neither does the follower (`startup_follower_100m`, `phase_follower_100m_0`, `phase_follower_100m_48`) | a pair whose sampling phase puts two nearly equal samples at its pulse peak has a deep null of its folded spectrum at half the symbol rate (-29 dB and deeper at 100 m in the study), which a symbol-spaced FFE cannot fill. Decision-directed acquisition from that closed eye falls into the state of least output power, in the double-precision model as in the block, and with one AFE phase for the four pairs and the skew of every pair, some pair lands there at most phases. Per-pair FFE start values, output-power normalization, a constant-modulus error and per-pair timing qualification did not free these pairs in the model, and a tilted FFE start halved the stuck pairs at 100 m but made 50 m worse. Freeing them needs a sampling phase per pair, a fractionally spaced FFE or reference-directed training, which the architecture does not have |
 | The leader's start-up at 0 m is sensitive to the timing of the status rules. With the sequencer averages delayed by one cycle (a timing fix tried and not taken), the second leader start of `role_change` (after a start as follower) stalled in TRAINING step 14 with pair 0 near 6 dB while pairs 1 to 3 reached 38 to 40 dB, and every other start-up test passed | it is the closed-eye state of the 100 m start-ups above, which one AFE phase for the four pairs leaves open at 0 m as well. The design as it is passes `role_change`, but the margin against this state is not known |
 | The steady-state SNR target against the double-precision LMS model is met at 0 m but not at 50 m and 100 m (`adapt_lms_50m`, `adapt_lms_100m`, `startup_snr_50m` listed) | at 50 m the model's own runs do not settle within 65,536 DATA cycles, so they are no reference. At 100 m pairs 0 and 2 of the block end 6 to 9 dB below the model. Quantizing one node at a time in the model (every coefficient's used and stored width, the error LSB, the ADC) leaves the end SNR within 0.7 dB, while the double-precision model itself ends pair 0 or 2 7 to 10 dB low in 6 of 10 stimulus seeds of the same schedule, so the loss is the closed-eye start above, not a number format |
-| `make gate_sim` has replayed only `smoke` (233 cycles: reset, the ID read and the outputs with reset coefficients), so no test with loaded or adapting coefficients has been replayed at gate level | run time. Icarus needs about 18 s per cycle of the 2.1-million-cell netlist (4,342 s for `smoke`), so `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take about 45 hours. Because of the compile, both gate-level targets need a machine with about 20 GB free |
+| `make gate_sim` has replayed only `smoke` (233 cycles: reset, the ID read and the outputs with reset coefficients), so no test with loaded or adapting coefficients has been replayed at gate level | run time. Icarus needs 18 s or more per cycle of the 2.2-million-cell netlist (8,742 s for `smoke` on a shared machine, 4,342 s for an earlier netlist of the same size), so `ideal_0m` (9,064 cycles, the ideal coefficients loaded over APB) would take at least 45 hours. Because of the compile, both gate-level targets need a machine with about 20 GB free |
 | `adapt_all_0m` fails: the adapted SNR ends 0.44 to 0.60 dB below the MMSE figure (listed) | the test compares with the ideal MMSE solution, not with an LMS run with the same steps. The block matches the reference model bit for bit |
 | The tests that compare with the double-precision LMS model (`adapt_lms_*`, `startup_snr_*`) use its path with ideal timing and a held gain code | the cycle model of the whole port (timing loop with the detector registers, gain loop, AFE at the commanded phase, partner at its offset, schedule and status) runs in `make -C dv study` only, and its start-up times are not compared with the block's in a test |
 | `make pnr` does not lay out the sequencer's control logic around its averages (status, schedule, run counters, overload, collapse, polarity and the logic of `bgt_seq` itself, about 41,000 of its 127,000 cells after the flow's synthesis), the phase input (8 cells), the reset synchronizer (5 cells) or the request decode and multiplexers of `bgt_pair` and `bgt_top`. Only `make synth` times them, in the whole design before placement | `bgt_seq` has no size parameter and is three times the 40,000 cells of one flow run. Most outputs of its submodules, and many of `bgt_seq` itself, are formed in the cycle in which they are used, so laid out alone under `syn/pnr.sdc`, whose unit boundary assumes a register at every output, their paths would not be timed as the whole design has them |
