@@ -466,7 +466,7 @@ outside the repository and is not a make target.
 | CI has been timed on 8 cores only, and the last clean-clone `.ci/run` shared them with other runs (see [Getting started](#getting-started)). An earlier revision took 24.9 minutes with no other run, within the half hour it aims at, and 44.1 minutes under a heavier load. On 2 cores it is likely to take about twice that | the top-level tests dominate. `clock_step_50m`, `clock_drift` and the four phase tests add about 860 s of simulation, and no test is shortened to save time |
 | A follower whose timing has lost every pair in TRAINING recovers only through IDLE | a maxwait restart in TRAINING keeps the loop, and no TRAINING step acquires. The specification states it, and PHY control's own link timer takes the port to IDLE |
 | A nonzero TIMING_TARGET still acts when every decision is 0, so with the partner silent it winds the frequency toward FREQ_LIMIT until the status drops | the specification states it, and TARGET is 0 at reset |
-| The sequencer average forms both symbols of a cycle as one sum, and no proof of its equality with the serial update of the specification has finished | an SMT proof split into steps for each shift, run outside the repository, had not finished when this was written. A Verilator co-simulation of the joined and the serial form, also outside the repository, ran 500 million cycles for each of the three parameter sets of `bgt_seq` with no mismatch, and every top-level test compares the averages with the reference model |
+| The joined update of the sequencer average (both symbols of a cycle in one sum) is proved equal to the serial update of the specification only outside the repository, and only in steps | a single SMT proof of the next average over every shift did not finish in 20 minutes for any of the three parameter sets of `bgt_seq`. Split into eight steps for each shift and set (384 single-cycle SMT checks, bitwuzla and z3), with the squarer proved equal separately and the module proved from reset by 1-induction under those results, every check passed, and each failed with one term of the sum deliberately negated. A Verilator co-simulation of the two forms ran 500 million cycles for each set with no mismatch. None of this is a make target |
 | The DFE lookahead proof's serial reference reuses the design's candidate rounding and slicer (`bgt_dfe_candidate`) | the proof covers the candidate selection, the chaining across both symbols and the tap alignment. The full-width serial sum is covered by the DFE unit testbench and checker |
 | Of `make -C dv long`, only the 10**6-symbol SER run (`ser_100m`) has been run, and the long start-up runs, the 800,000-cycle drift of `clock_drift` and the twelve phase tests that only it runs have not | time |
 | At 100 m the far-end reflection falls partly outside the 128-tap window, so the residual echo with ideal coefficients is about 33 dB below the input | the window span is set by the tap count. The double-precision model has the same limit, and the 45 dB target applies at 0 m |
